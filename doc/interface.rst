@@ -1,0 +1,630 @@
+Interface
+=========
+
+Uelen-LDPC is driven through descriptor rings in system memory. Software
+programs the rings and the completion ring through an AXI4-Lite register
+file, writes 64-byte descriptors, and advances each ring's producer index.
+The block fetches descriptors over its data master, moves LLRs, payload and
+reports over the same master and HARQ soft bits over the HARQ master, and
+writes one 32-byte completion record per job. Everything runs on one clock,
+``clk``.
+
+The C header ``include/uln_regs.h`` holds every offset and field of this
+chapter. The testbench builds descriptors and parses records through it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 450 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low; also ARESETn of all three AXI interfaces
+   * - ``s_axil_*``
+     - slave
+     - 16-bit address, 32-bit data
+     - AXI4-Lite register access (AW, W, B, AR, R with ``prot`` ignored)
+   * - ``m_axi_data_*``
+     - master
+     - 48-bit address, 512-bit data, 4-bit ID
+     - descriptors, LLRs, CSI, payload, reports, completions
+   * - ``m_axi_harq_*``
+     - master
+     - 48-bit address, 512-bit data, 4-bit ID
+     - HARQ soft buffer
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Each AXI4 master has the full AW, W, B, AR and R channels with ``id``,
+``addr``, ``len``, ``size``, ``burst``, ``cache``, ``prot``, ``data``,
+``strb``, ``last``, ``resp``, ``valid`` and ``ready``. Lock, QoS, region and
+user signals are not present.
+
+Top-level parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LANES``
+     - 384
+     - lanes per decoder core; lifting sizes above ``LANES`` are refused
+   * - ``JOB_SLOTS``
+     - 8
+     - jobs in flight, 1 to 8
+   * - ``ENCODER_EN``
+     - 1
+     - encoder and rate matcher present
+   * - ``HARQ_EN``
+     - 1
+     - HARQ combiner present
+   * - ``RETRY_EN``
+     - 1
+     - second decoding attempt present
+
+AXI master rules
+----------------
+
+Every burst is INCR with 64-byte beats (``size`` = 6), at most 64 beats,
+with a 64-byte aligned address, and never crosses a 4 KB boundary.
+``cache`` is 4'b0011 and ``prot`` is 3'b000. A transfer that starts or ends
+inside a 64-byte word is widened to whole words: read bytes outside the
+transfer are discarded, and write bytes outside it have their strobes low.
+Up to 32 bursts per direction are outstanding on each master. Every client
+has its own ID, so data and responses of one client return in order, and
+responses of different IDs may interleave in any order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Master
+     - ID
+     - Client
+   * - data
+     - 0
+     - descriptor fetch (read)
+   * - data
+     - 1
+     - LLR input (read)
+   * - data
+     - 2
+     - CSI input (read)
+   * - data
+     - 3
+     - encoder payload input (read)
+   * - data
+     - 4
+     - decoded payload output (write)
+   * - data
+     - 5
+     - encoder coded-bit output (write)
+   * - data
+     - 6
+     - per-block reports (write)
+   * - data
+     - 7
+     - completion records (write)
+   * - HARQ
+     - 0
+     - soft-buffer read
+   * - HARQ
+     - 1
+     - soft-buffer write
+
+A read burst is issued only when the client has buffer room for all of it,
+so R is never held back by the block for longer than the client's own
+pipeline. A write burst is issued only when all its data is buffered.
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low every
+register, queue, job slot and pipeline returns to its reset state, RAM
+contents become undefined, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
+every ``valid`` output of both masters is low, and ``irq`` is low. In the
+first cycle with ``rst_n`` high the register file accepts accesses and
+returns reset values. No job state survives a reset, and nothing the block
+does depends on memory contents from before a job is fetched.
+
+Because a burst cut short by reset cannot be completed, ``rst_n`` is also
+the ARESETn of the three AXI interfaces, and the integrator must reset the
+attached interconnect ports with it. A planned reset is preceded by a
+quiesce (below) so no transaction is outstanding when it comes.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned offsets. Byte strobes are
+honoured on writes. Reads of undefined offsets return zero and writes to
+them are ignored, both with an OKAY response. Read-only fields ignore
+writes. A read and a write that arrive in the same cycle are served write
+first, so the read returns the written value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - VERSION
+     - RO
+     - 0x00010000
+     - major [31:16], minor [15:0]
+   * - 0x0004
+     - CAPABILITY
+     - RO
+     - build
+     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], JOB_SLOTS [19:16], decoder cores [23:20]
+   * - 0x0008
+     - CONTROL
+     - RW
+     - 0
+     - ENABLE [0], QUIESCE [1]
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0x1
+     - IDLE [0], QUIESCED [1]
+   * - 0x0010
+     - GLOBAL_ERROR
+     - W1C
+     - 0
+     - completion write error [0], invalid-process table full [1], queue fetch error [15:8]
+   * - 0x0014
+     - ARB_MODE
+     - RW
+     - 0
+     - strict [7:0], one bit per queue; 0 is weighted
+   * - 0x0018
+     - ARB_WEIGHT_LO
+     - RW
+     - 0x01010101
+     - weights of queues 0 to 3, one byte each
+   * - 0x001C
+     - ARB_WEIGHT_HI
+     - RW
+     - 0x01010101
+     - weights of queues 4 to 7
+   * - 0x0020
+     - OFFSET_BG1
+     - RW
+     - 0x00000102
+     - default offset [4:0], retry offset [12:8] for BG1
+   * - 0x0024
+     - OFFSET_BG2
+     - RW
+     - 0x00000102
+     - the same for BG2
+   * - 0x0030
+     - ABORT
+     - WO
+     - 
+     - queue [2:0], sequence number [31:16]
+   * - 0x0034
+     - ABORT_STATUS
+     - RO
+     - 0
+     - outcome of the last abort [1:0]: 0 none, 1 killed, 2 pending, 3 refused
+   * - 0x0040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - COMPLETION [0], ERROR [1], HARQ_INV_FULL [2]
+   * - 0x0044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits
+   * - 0x0048
+     - COAL_COUNT
+     - RW
+     - 1
+     - completion count threshold [15:0]; 0 disables the count trigger
+   * - 0x004C
+     - COAL_TIMER
+     - RW
+     - 0
+     - timer threshold in cycles; 0 disables the timer trigger
+   * - 0x0050
+     - IRQ_PENDING
+     - RO
+     - 0
+     - completions not yet acknowledged [15:0]
+   * - 0x0060
+     - HARQ_BASE_LO
+     - RW
+     - 0
+     - soft-buffer base address [31:6]; bits [5:0] read as zero
+   * - 0x0064
+     - HARQ_BASE_HI
+     - RW
+     - 0
+     - base address [47:32] in [15:0]
+   * - 0x0068
+     - HARQ_STRIDE
+     - RW
+     - 0
+     - bytes per HARQ process [31:6]; bits [5:0] read as zero
+   * - 0x006C
+     - HARQ_INV_STATUS
+     - RO
+     - 0
+     - entries in use [3:0], FULL [8]
+   * - 0x0070
+     - HARQ_INV_CLEAR
+     - WO
+     - 
+     - process number [15:0] to remove from the invalid-process table
+   * - 0x0080 + 4 i
+     - HARQ_INV_ENTRY i (i < 8)
+     - RO
+     - 0
+     - process number [15:0], VALID [31]
+   * - 0x00A0 + 4 i
+     - PENDING_ABORT i (i < 4)
+     - RO
+     - 0
+     - queue [2:0], VALID [15], sequence number [31:16]
+   * - 0x0100 + 0x20 q
+     - RING q BASE_LO
+     - RW
+     - 0
+     - ring base address [31:6]; bits [5:0] read as zero
+   * - + 0x04
+     - RING q BASE_HI
+     - RW
+     - 0
+     - base address [47:32] in [15:0]
+   * - + 0x08
+     - RING q SIZE
+     - RW
+     - 0
+     - descriptors in the ring [15:0], 2 or more
+   * - + 0x0C
+     - RING q PROD
+     - RW
+     - 0
+     - producer index [15:0], written by software
+   * - + 0x10
+     - RING q CONS
+     - RO
+     - 0
+     - consumer index [15:0]
+   * - + 0x14
+     - RING q CTRL
+     - RW
+     - 0
+     - ENABLE [0]
+   * - + 0x18
+     - RING q STATUS
+     - W1C
+     - 0
+     - FETCH_ERROR [0]
+   * - + 0x1C
+     - RING q SEQ
+     - RO
+     - 0
+     - sequence number of the next descriptor to be consumed [15:0]
+   * - 0x0200
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - completion ring base [31:5]; bits [4:0] read as zero
+   * - 0x0204
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - base address [47:32] in [15:0]
+   * - 0x0208
+     - CPL_SIZE
+     - RW
+     - 0
+     - records in the ring [15:0], 2 or more
+   * - 0x020C
+     - CPL_PROD
+     - RO
+     - 0
+     - producer index [15:0], advanced by the block
+   * - 0x0210
+     - CPL_CONS
+     - RW
+     - 0
+     - consumer index [15:0], written by software
+   * - 0x0214
+     - CPL_CTRL
+     - RW
+     - 0
+     - ENABLE [0]
+
+Descriptor rings
+----------------
+
+Ring q holds SIZE descriptors of 64 bytes at BASE + 64 i. It is empty when
+PROD equals CONS and full when PROD + 1 equals CONS modulo SIZE. Software
+writes descriptor PROD and then advances PROD. Setting CTRL.ENABLE from 0 to
+1 sets CONS and SEQ to zero, so software writes PROD only after enabling.
+
+The block fetches from a ring while CONTROL.ENABLE and the ring's ENABLE are
+set, QUIESCE is clear, the ring's FETCH_ERROR is clear, the ring is not
+empty and a job slot is free. It reads one descriptor per fetch. When the
+descriptor has been copied into a job slot, CONS and SEQ advance by one
+(CONS modulo SIZE, SEQ modulo 65,536), and software may reuse the ring
+entry. The sequence number of a job is the value SEQ had when it was
+consumed, so software can compute it as the number of descriptors it has
+posted to that ring since enabling it.
+
+Arbitration. Queues with their ARB_MODE bit set are strict and ranked by
+number, queue 0 highest. A strict queue with a descriptor waiting is always
+taken before any weighted queue. Weighted queues share what is left by
+weighted round robin counted in descriptors: the pointer stays on a queue
+for up to its weight in consecutive fetches (a weight of 0 counts as 1) and
+then moves to the next weighted queue in ascending order that has a
+descriptor waiting.
+
+Descriptor
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Word
+     - Field
+   * - 0 to 3
+     - 0
+     - OPCODE [3:0] (1 decode, 2 encode), BG2 [4], RV [7:6], QM [11:8], LAYERS-1 [13:12], EARLY_TERM [16], RETRY [17], CSI [18], HARQ [19], HARQ_FIRST [20], REPORT [21], OFFSET_OVERRIDE [22], RETRY_OFFSET_OVERRIDE [23], LBRM [24]
+   * - 4 to 7
+     - 1
+     - TAG, returned in the completion
+   * - 8 to 11
+     - 2
+     - TBS, payload size A in bits
+   * - 12 to 15
+     - 3
+     - G, coded bits of the job over all its blocks
+   * - 16 to 19
+     - 4
+     - MAX_ITER [5:0], OFFSET [12:8], RETRY_OFFSET [20:16]
+   * - 20 to 23
+     - 5
+     - SCALE [11:0], HARQ_PID [31:16]
+   * - 24 to 27
+     - 6
+     - TBS_LBRM, reference size for limited-buffer rate matching
+   * - 28 to 31
+     - 7
+     - reserved
+   * - 32 to 39
+     - 8, 9
+     - IN_ADDR: LLR buffer (decode) or payload (encode)
+   * - 40 to 47
+     - 10, 11
+     - OUT_ADDR: payload (decode) or coded bits (encode)
+   * - 48 to 55
+     - 12, 13
+     - CSI_ADDR: CSI buffer in CSI mode
+   * - 56 to 63
+     - 14, 15
+     - REPORT_ADDR: per-block report words when REPORT is set
+
+Reserved fields and address bits 63 to 48 are ignored. Every address may
+have any byte alignment.
+
+Memory layouts of a decode job:
+
+* LLR buffer: G bytes, one signed LLR per coded bit in transmission order,
+  the blocks one after another.
+* CSI buffer: G / Qm bytes, one per modulation symbol.
+* Payload: A / 8 bytes, payload bit i in byte floor(i / 8), bit 7 - (i mod 8).
+* Reports: one 32-bit little-endian word per block, block r at
+  REPORT_ADDR + 4 r.
+* HARQ soft buffer of process p: HARQ_BASE + p HARQ_STRIDE. Block r occupies
+  Ncb bytes from offset r S, where S is Ncb rounded up to a multiple of 64,
+  byte i holding circular-buffer position i.
+
+Report word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 5:0
+     - iterations used by the attempt that produced the output
+   * - 8
+     - syndrome flag
+   * - 9
+     - block CRC passed
+   * - 10
+     - output comes from the retry attempt
+
+Validation
+----------
+
+A fetched descriptor is checked in this order, and the first failing check
+decides the completion status. Such a job transfers no data.
+
+1. OPCODE is neither 1 nor 2: descriptor error.
+2. It asks for a feature left out of the build (encode without the encoder,
+   HARQ without the combiner, RETRY without retry): unsupported.
+3. Descriptor error when any of these holds: TBS is 0, not a multiple of 8,
+   or gives more than 152 blocks; QM is not 1, 2, 4, 6 or 8; MAX_ITER is 0;
+   G is 0 or not a multiple of QM (LAYERS-1 + 1); some E_r is 2^20 or more;
+   Zc is above ``LANES``; LBRM is set with TBS_LBRM 0; HARQ is set and
+   C S exceeds HARQ_STRIDE.
+
+Completion ring
+---------------
+
+The completion ring holds CPL_SIZE records of 32 bytes at CPL_BASE + 32 i.
+When a job has finished and every one of its data and HARQ writes has its
+response, the block writes the record at CPL_PROD, waits for the record's
+write response, and then advances CPL_PROD and updates the interrupt state.
+A completion that finds the ring full (CPL_PROD + 1 equal to CPL_CONS
+modulo CPL_SIZE) or CPL_CTRL.ENABLE clear waits. Jobs may complete in any
+order; each record names its queue, ring index and sequence number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+   * - 0
+     - TAG
+   * - 1
+     - QUEUE [2:0], STATUS [15:8], RING_INDEX [31:16]
+   * - 2
+     - SEQ [15:0], BLOCKS [23:16], BLOCKS_FAILED [31:24]
+   * - 3
+     - TB_CRC_OK [0], HARQ_INVALID [1], RETRY_USED [2], ITER_MAX [15:8]
+   * - 4
+     - ITER_TOTAL
+   * - 5
+     - CYCLES from fetch to completion write
+   * - 6, 7
+     - zero
+
+For a job that did not decode (descriptor error, unsupported, HARQ invalid,
+aborted, bus error) BLOCKS is C where it could be computed and 0 otherwise,
+and BLOCKS_FAILED, TB_CRC_OK, ITER_MAX and ITER_TOTAL are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+   * - 0x00
+     - OK, TB CRC passed
+   * - 0x01
+     - decoded, TB CRC failed; payload and reports written
+   * - 0x10
+     - descriptor error
+   * - 0x11
+     - unsupported feature
+   * - 0x20
+     - bus error on one of the job's bursts
+   * - 0x21
+     - aborted
+   * - 0x30
+     - HARQ process invalid
+
+Interrupt
+---------
+
+IRQ_PENDING counts completion records written and not yet acknowledged.
+IRQ_STATUS.COMPLETION is set when IRQ_PENDING reaches COAL_COUNT (count
+trigger enabled), or when the oldest unacknowledged completion has waited
+COAL_TIMER cycles (timer trigger enabled). Writing 1 to IRQ_STATUS.COMPLETION
+clears it, clears IRQ_PENDING and restarts the timer with the next
+completion. IRQ_STATUS.ERROR is set while GLOBAL_ERROR or any ring's
+FETCH_ERROR is set and cannot be cleared in IRQ_STATUS. ``irq`` is the OR of
+the IRQ_STATUS bits that are enabled in IRQ_ENABLE.
+
+Abort
+-----
+
+A write to ABORT names a queue and a sequence number. The AXI-Lite write
+response is returned only after the outcome is in ABORT_STATUS:
+
+* killed: the job is in a slot and its completion write has not been
+  issued. It completes with status aborted.
+* pending: the job has been posted (its sequence number lies between SEQ
+  and SEQ plus the ring's fill level) but not fetched, and the pending-abort
+  table has a free entry. When the descriptor is fetched the entry is
+  consumed and the job completes as aborted without transferring data.
+* refused: the job's completion write has been issued, it was consumed and
+  is in no slot, it has not been posted, or the table is full.
+
+The completion write's issue is the single commit point, so a job never gets
+two records, and a sequence number is never reused while the job it named
+can still be aborted (the ring holds at most 65,535 entries).
+
+Quiesce
+-------
+
+Setting CONTROL.QUIESCE stops descriptor fetch. Jobs in slots run to
+completion. STATUS.QUIESCED is set when QUIESCE is set and no job is in a
+slot, and STATUS.IDLE when no job is in a slot and no AXI transaction is
+outstanding on either master. Clearing QUIESCE resumes fetching.
+
+Kill and errors
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Response
+   * - invalid descriptor field, Zc above ``LANES``
+     - completion with descriptor error, no data transferred
+   * - feature left out of the build
+     - completion with unsupported status
+   * - error response (SLVERR or DECERR) on any data or HARQ burst of a job
+     - that job is killed and completes with bus error; other jobs are unaffected
+   * - error response on a descriptor fetch
+     - the ring's FETCH_ERROR and the interrupt are set and the ring stops until FETCH_ERROR is cleared; CONS does not advance
+   * - error response on a completion write
+     - GLOBAL_ERROR bit 0 is set, the interrupt is raised, and no further completion is written until reset
+   * - abort
+     - as above
+
+A killed job is flushed through every stage in order. Bursts already issued
+finish and their data is dropped, channel banks holding its blocks are
+released undecoded, a core decoding one of its blocks stops at the next layer
+boundary, and its payload and report writes that have not been issued are
+dropped. Writes already issued complete. Jobs behind it continue. When the
+flush has passed every stage and every transaction of the job has its
+response, the completion is written with status aborted, or bus error when an
+error response caused the kill (an error response that arrives after an
+abort keeps status aborted).
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a job's data writes and its completion record
+     - the record is written after every data write of the job has its response
+   * - a completion record and CPL_PROD and the interrupt
+     - CPL_PROD and the interrupt move after the record's write response
+   * - two jobs on one HARQ process
+     - the later job is not dispatched until the earlier has every HARQ write response
+   * - a ring entry and CONS
+     - the entry is free for software once CONS has passed it
+   * - blocks of one job decoded on two cores
+     - payload, reports and the TB CRC follow block order
+   * - an abort and the job's own completion
+     - the abort kills only before the completion write is issued, and is refused afterwards
+   * - an abort and the descriptor fetch of the same job
+     - an abort decided before the copy into a slot is pending and consumed at the copy; one decided after it kills the slot
+   * - an abort naming a sequence number that the ring has reused
+     - impossible while fewer than 65,536 descriptors have been posted since the job's, so the abort always names one job
+   * - repeated LLRs for one circular-buffer position
+     - added in window order, then stream order, saturating after each add
+   * - two aborts in one cycle and other register accesses
+     - AXI-Lite accesses are served one at a time, writes before reads in the same cycle
+   * - completions of different jobs
+     - free; records carry queue, ring index and sequence number
+   * - fetches from different rings
+     - by the arbitration rule above

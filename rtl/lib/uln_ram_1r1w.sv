@@ -1,0 +1,31 @@
+module uln_ram_1r1w #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic clk,
+    input logic rd_en,
+    input logic [ADDR_W-1:0] rd_addr,
+    output logic [WIDTH-1:0] rd_data,
+    input logic wr_en,
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic [WIDTH-1:0] wr_data
+);
+
+  // behavioral array, mapped to register-file macros by the synthesis flow
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+  // a read of the address being written returns the old word
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+  end
+
+endmodule
