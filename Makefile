@@ -34,8 +34,8 @@ test:
 	    echo "FAIL $$t"; tail -n 20 $(BUILD)/results/$$t.log; fail=$$((fail+1)); \
 	  fi; \
 	done; \
-	echo "known failing: $$known"; \
-	echo "$$pass passed, $$((fail+known)) failed"; \
+	echo "known issues failing: $$known (listed in dv/known_failing.txt)"; \
+	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass+fail+known)) -gt 0 ]
 
 clean:

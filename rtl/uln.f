@@ -11,3 +11,4 @@ rtl/lib/uln_ram_1r1w.sv
 rtl/lib/uln_ram_1rw.sv
 rtl/lib/uln_fifo.sv
 rtl/lib/uln_skid.sv
+rtl/lib/uln_divider.sv

@@ -4,6 +4,8 @@ interface uln_chan_fill_if #(
   import uln_pkg::*;
 
   // read-modify-write access to the bank being loaded, read data one cycle after rd_en
+  // core selects the decoder core and stays stable while a read is outstanding
+  logic core;
   logic rd_en;
   logic rd_bank;
   logic [COL_W-1:0] rd_col;
@@ -14,6 +16,7 @@ interface uln_chan_fill_if #(
   logic [LANES-1:0][SOFT_W-1:0] wr_data;
 
   modport path(
+      output core,
       output rd_en,
       output rd_bank,
       output rd_col,
@@ -25,6 +28,7 @@ interface uln_chan_fill_if #(
   );
 
   modport mem(
+      input core,
       input rd_en,
       input rd_bank,
       input rd_col,
@@ -36,6 +40,7 @@ interface uln_chan_fill_if #(
   );
 
   modport monitor(
+      input core,
       input rd_en,
       input rd_bank,
       input rd_col,
