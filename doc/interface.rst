@@ -557,6 +557,31 @@ The completion write's issue is the single commit point, so a job never gets
 two records, and a sequence number is never reused while the job it named
 can still be aborted (the ring holds at most 65,535 entries).
 
+HARQ ownership
+--------------
+
+A decode job with HARQ set holds its HARQ process from dispatch until every
+HARQ write it was to issue has its response. A job whose process is held is
+not dispatched, and it holds back only its own queue.
+
+A HARQ job that ends without a successful response to every HARQ write it
+was to issue (aborted, killed by a bus error, or stopped before its first
+write) enters its process in the invalid-process table, and its completion
+sets HARQ_INVALID. This holds for a first transmission too, since the
+buffer may still hold an older transport block. An entry leaves the table
+when software writes the process number to HARQ_INV_CLEAR, or when a first
+transmission on that process completes with every HARQ write successful.
+A first transmission does not clear the entry at dispatch, so a half-written
+buffer never becomes readable.
+
+A combining job (HARQ set, HARQ_FIRST clear) whose process is in the table
+completes with status HARQ invalid before dispatch and transfers no data. A
+first transmission on such a process is dispatched normally.
+
+When an entry is needed and the table is full, the job's completion waits,
+GLOBAL_ERROR bit 1 and IRQ_STATUS.HARQ_INV_FULL are set, and the completion
+is written once software has cleared an entry.
+
 Quiesce
 -------
 
