@@ -40,3 +40,25 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# shipped builds: default and each option left out
+BUILDS := default no_encoder no_harq no_retry
+PARAMS_default :=
+PARAMS_no_encoder := ENCODER_EN=0
+PARAMS_no_harq := HARQ_EN=0
+PARAMS_no_retry := RETRY_EN=0
+RTL_FILES = $(shell $(PYTHON) scripts/flist.py rtl/uln.f)
+
+.PHONY: lint $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt -f rtl/uln.f --top-module uln_top $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -q -f rtl/uln.f --top uln_top $(addprefix -G,$(PARAMS_$*))
+
+# yosys reads the default build and refuses latches, loops, undriven and multiply driven nets
+.PHONY: elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang $(RTL_FILES) --top uln_top; hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	@echo "elab: no latch, loop, undriven or multiply driven net"
