@@ -1,0 +1,40 @@
+DATAPATH_BUILD := $(BUILD)/datapath
+DATAPATH_LISTS := rtl/uln.f rtl/core/datapath.f rtl/chk/datapath_chk.f
+DATAPATH_SOURCES := $(DATAPATH_LISTS) $(shell cat $(DATAPATH_LISTS) 2>/dev/null)
+DATAPATH_SYNTH_LANES := 32
+
+# keep lane loops rolled and skip C++ optimisation because the compile outlasts these short runs
+DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0
+
+TESTS += datapath_shifter datapath_cnu datapath_chan
+
+.PHONY: run-datapath_shifter run-datapath_cnu run-datapath_chan synth-datapath
+
+# each testbench runs a 32-lane and a 384-lane bench side by side
+define datapath_test
+$(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) \
+    dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv
+	@mkdir -p $(DATAPATH_BUILD)
+	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(1) $(DATAPATH_VFLAGS) $(addprefix -f ,$(DATAPATH_LISTS)) \
+	  dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv \
+	  --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(1).build.log 2>&1 \
+	  || { tail -n 30 $(DATAPATH_BUILD)/$(1).build.log; exit 1; }
+
+run-datapath_$(1): $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1)
+	set -o pipefail; $$< +verilator+quiet | tee $(DATAPATH_BUILD)/$(1).log
+	grep -qx PASS $(DATAPATH_BUILD)/$(1).log
+endef
+
+$(foreach unit,shifter cnu chan,$(eval $(call datapath_test,$(unit))))
+
+# generic synthesis of the two widest blocks, failing on any latch or netlist problem
+synth-datapath:
+	@mkdir -p $(DATAPATH_BUILD)/synth
+	set -e; for top in uln_qc_shifter uln_cnu_min; do \
+	  $(YOSYS) -q -l $(DATAPATH_BUILD)/synth/$$top.log -p "read_slang -G LANES=$(DATAPATH_SYNTH_LANES) \
+	    --top $$top $(shell cat rtl/uln.f rtl/core/datapath.f); synth -top $$top; check -assert; \
+	    select -assert-none t:\$$_DLATCH* t:\$$dlatch* t:\$$adlatch*; \
+	    tee -o $(DATAPATH_BUILD)/synth/$$top.stat stat"; \
+	  echo "$$top at $(DATAPATH_SYNTH_LANES) lanes:"; \
+	  grep -E "^ +[0-9]+ +(cells|[$$])" $(DATAPATH_BUILD)/synth/$$top.stat; \
+	done

@@ -1,0 +1,36 @@
+module tb_datapath_shifter;
+  import uln_pkg::*;
+
+  logic small_done;
+  logic large_done;
+  int unsigned small_errors;
+  int unsigned large_errors;
+
+  datapath_shifter_bench #(
+      .LANES(32),
+      .SEED (1)
+  ) u_small (
+      .done  (small_done),
+      .errors(small_errors)
+  );
+
+  datapath_shifter_bench #(
+      .LANES(MAX_ZC),
+      .SEED (11)
+  ) u_large (
+      .done  (large_done),
+      .errors(large_errors)
+  );
+
+  initial begin
+    wait (small_done === 1'b1 && large_done === 1'b1);
+    if (small_errors != 0 || large_errors != 0) begin
+      $display("FAIL: %0d mismatches at 32 lanes, %0d at %0d lanes", small_errors, large_errors,
+               MAX_ZC);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

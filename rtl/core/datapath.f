@@ -1,0 +1,4 @@
+rtl/core/uln_qc_shifter.sv
+rtl/core/uln_cnu_min.sv
+rtl/core/uln_cnu_upd.sv
+rtl/core/uln_chan_mem.sv

@@ -1,0 +1,156 @@
+module uln_chan_mem
+  import uln_pkg::*;
+#(
+    parameter int unsigned LANES = 384,
+    parameter int unsigned CORE_ID = 0,
+    parameter int unsigned CHAN_LATENCY = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    uln_chan_fill_if.mem fill,
+
+    input logic rd_en,
+    input logic rd_bank,
+    input logic [COL_W-1:0] rd_col,
+    input logic rd_written,
+    input logic [N_W-1:0] rd_lo,
+    input logic [N_W-1:0] rd_hi,
+    output logic [LANES-1:0][SOFT_W-1:0] rd_data
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned COLUMN_W = LANES * SOFT_W;
+  localparam logic [SOFT_W-1:0] FILLER_VALUE = SOFT_W'(SOFT_MAX);
+
+  typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
+
+  if (CHAN_LATENCY < 2) begin : g_bad_latency
+    $error("uln_chan_mem needs CHAN_LATENCY >= 2");
+  end
+
+  logic fill_rd_hit;
+  logic fill_wr_hit;
+  logic fill_rd_pending;
+  logic fill_rd_bank_q;
+  column_t bank_data[BANKS];
+
+  assign fill_rd_hit = fill.rd_en && (fill.core == 1'(CORE_ID));
+  assign fill_wr_hit = fill.wr_en && (fill.core == 1'(CORE_ID));
+
+  // banks
+  // the fill side wins the shared read port, a clash with the decoder is flagged by the checker
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic fill_rd;
+    logic dec_rd;
+
+    assign fill_rd = fill_rd_hit && (fill.rd_bank == 1'(bank));
+    assign dec_rd  = rd_en && rd_written && (rd_bank == 1'(bank));
+
+    uln_ram_1r1w #(
+        .WIDTH(COLUMN_W),
+        .DEPTH(MAX_COLS)
+    ) u_ram (
+        .clk(clk),
+        .rd_en(fill_rd || dec_rd),
+        .rd_addr(fill_rd ? fill.rd_col : rd_col),
+        .rd_data(bank_data[bank]),
+        .wr_en(fill_wr_hit && (fill.wr_bank == 1'(bank))),
+        .wr_addr(fill.wr_col),
+        .wr_data(fill.wr_data)
+    );
+  end
+
+  // fill read return
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_rd_pending <= 1'b0;
+    end else begin
+      fill_rd_pending <= fill_rd_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_rd_hit) begin
+      fill_rd_bank_q <= fill.rd_bank;
+    end
+  end
+
+  assign fill.rd_data = fill_rd_pending ? bank_data[fill_rd_bank_q] : '0;
+
+  // filler and written masks
+  logic dec_pending;
+  logic dec_bank_q;
+  logic dec_written_q;
+  logic [LANES-1:0] dec_filler_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dec_pending <= 1'b0;
+    end else begin
+      dec_pending <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      dec_bank_q <= rd_bank;
+      dec_written_q <= rd_written;
+      for (int lane = 0; lane < LANES; lane++) begin
+        dec_filler_q[lane] <= (N_W'(lane) >= rd_lo) && (N_W'(lane) < rd_hi);
+      end
+    end
+  end
+
+  // decoder read data
+  column_t dec_column;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dec_filler_q[lane]) begin
+        dec_column[lane] = FILLER_VALUE;
+      end else if (dec_written_q) begin
+        dec_column[lane] = bank_data[dec_bank_q][lane];
+      end else begin
+        dec_column[lane] = '0;
+      end
+    end
+  end
+
+  // output delay
+  column_t dec_pipe[CHAN_LATENCY-1];
+
+  for (genvar step = 0; step < CHAN_LATENCY - 1; step++) begin : g_out
+    logic valid_in;
+    column_t column_in;
+
+    if (step == 0) begin : g_from_bank
+      assign valid_in  = dec_pending;
+      assign column_in = dec_column;
+    end else begin : g_from_pipe
+      assign valid_in  = g_out[step-1].g_valid.valid_q;
+      assign column_in = dec_pipe[step-1];
+    end
+
+    if (step < CHAN_LATENCY - 2) begin : g_valid
+      logic valid_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          valid_q <= 1'b0;
+        end else begin
+          valid_q <= valid_in;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_in) begin
+        dec_pipe[step] <= column_in;
+      end
+    end
+  end
+
+  assign rd_data = dec_pipe[CHAN_LATENCY-2];
+
+endmodule
