@@ -1,0 +1,2 @@
+rtl/chk/uln_fe_chk.sv
+rtl/chk/uln_fe_bind.sv

@@ -1,0 +1,1124 @@
+// the memory, write and pipeline models update their queues in place
+/* verilator lint_off BLKSEQ */
+module uln_job_fe_tb;
+  import uln_pkg::*;
+
+  parameter int unsigned JOB_SLOTS = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  // register offsets
+  localparam logic [15:0] VERSION = 16'h0000;
+  localparam logic [15:0] CAPABILITY = 16'h0004;
+  localparam logic [15:0] CONTROL = 16'h0008;
+  localparam logic [15:0] STATUS = 16'h000C;
+  localparam logic [15:0] GLOBAL_ERROR = 16'h0010;
+  localparam logic [15:0] ARB_MODE = 16'h0014;
+  localparam logic [15:0] ARB_WEIGHT_LO = 16'h0018;
+  localparam logic [15:0] ARB_WEIGHT_HI = 16'h001C;
+  localparam logic [15:0] OFFSET_BG1 = 16'h0020;
+  localparam logic [15:0] OFFSET_BG2 = 16'h0024;
+  localparam logic [15:0] ABORT = 16'h0030;
+  localparam logic [15:0] ABORT_STATUS = 16'h0034;
+  localparam logic [15:0] IRQ_STATUS = 16'h0040;
+  localparam logic [15:0] IRQ_ENABLE = 16'h0044;
+  localparam logic [15:0] COAL_COUNT = 16'h0048;
+  localparam logic [15:0] COAL_TIMER = 16'h004C;
+  localparam logic [15:0] IRQ_PENDING = 16'h0050;
+  localparam logic [15:0] HARQ_BASE_LO = 16'h0060;
+  localparam logic [15:0] HARQ_BASE_HI = 16'h0064;
+  localparam logic [15:0] HARQ_STRIDE = 16'h0068;
+  localparam logic [15:0] HARQ_INV_STATUS = 16'h006C;
+  localparam logic [15:0] HARQ_INV_CLEAR = 16'h0070;
+  localparam logic [15:0] HARQ_INV_ENTRY = 16'h0080;
+  localparam logic [15:0] PENDING_ABORT = 16'h00A0;
+  localparam logic [15:0] RING = 16'h0100;
+  localparam logic [15:0] R_BASE_LO = 16'h00;
+  localparam logic [15:0] R_BASE_HI = 16'h04;
+  localparam logic [15:0] R_SIZE = 16'h08;
+  localparam logic [15:0] R_PROD = 16'h0C;
+  localparam logic [15:0] R_CONS = 16'h10;
+  localparam logic [15:0] R_CTRL = 16'h14;
+  localparam logic [15:0] R_STATUS = 16'h18;
+  localparam logic [15:0] R_SEQ = 16'h1C;
+  localparam logic [15:0] CPL_BASE_LO = 16'h0200;
+  localparam logic [15:0] CPL_BASE_HI = 16'h0204;
+  localparam logic [15:0] CPL_SIZE = 16'h0208;
+  localparam logic [15:0] CPL_PROD = 16'h020C;
+  localparam logic [15:0] CPL_CONS = 16'h0210;
+  localparam logic [15:0] CPL_CTRL = 16'h0214;
+
+  // tag flags chosen by the testbench
+  localparam int unsigned F_CRC_FAIL = 0;
+  localparam int unsigned F_RETRY = 1;
+  localparam int unsigned F_HOLD = 2;
+
+  typedef enum int {
+    K_NORMAL,
+    K_ABORT_UNFETCHED,
+    K_KILL_ABORT,
+    K_KILL_BUS
+  } kind_e;
+
+  typedef struct {
+    int queue_id;
+    int index;
+    int seq;
+    logic [31:0] tag;
+    kind_e kind;
+    bit seen;
+  } expect_t;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // register slave
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [15:0] s_axil_awaddr = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [15:0] s_axil_araddr = '0;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  uln_dma_rd_if fetch_rd ();
+  uln_dma_wr_if cpl_wr ();
+  uln_job_if dispatch ();
+  uln_job_done_if done ();
+
+  uln_job_t slot_job[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] kill;
+  logic [MAX_JOB_SLOTS-1:0] slot_bus_error = '0;
+  logic [MAX_JOB_SLOTS-1:0] slot_busy;
+  logic axi_idle;
+  logic [OFFSET_W-1:0] offset_bg1;
+  logic [OFFSET_W-1:0] retry_offset_bg1;
+  logic [OFFSET_W-1:0] offset_bg2;
+  logic [OFFSET_W-1:0] retry_offset_bg2;
+  logic [AXI_ADDR_W-1:0] harq_base;
+  logic [31:0] harq_stride;
+  logic irq;
+
+  uln_job_fe #(
+      .JOB_SLOTS(JOB_SLOTS),
+      .LANES(384),
+      .ENCODER_EN(1'b1),
+      .HARQ_EN(1'b1),
+      .RETRY_EN(1'b1),
+      .NUM_CORES(1)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(3'b000),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(3'b000),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .fetch_rd(fetch_rd),
+      .cpl_wr(cpl_wr),
+      .dispatch(dispatch),
+      .done(done),
+      .slot_job(slot_job),
+      .kill(kill),
+      .slot_bus_error(slot_bus_error),
+      .slot_busy(slot_busy),
+      .axi_idle(axi_idle),
+      .offset_bg1(offset_bg1),
+      .retry_offset_bg1(retry_offset_bg1),
+      .offset_bg2(offset_bg2),
+      .retry_offset_bg2(retry_offset_bg2),
+      .harq_base(harq_base),
+      .harq_stride(harq_stride),
+      .irq(irq)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string message);
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    errors++;
+  endtask
+
+  // memory
+  logic [7:0] mem[logic [47:0]];
+  bit fetch_fail[logic [47:0]];
+
+  function automatic logic [7:0] mem_byte(input logic [47:0] addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  function automatic logic [31:0] mem_word(input logic [47:0] addr);
+    return {mem_byte(addr + 3), mem_byte(addr + 2), mem_byte(addr + 1), mem_byte(addr)};
+  endfunction
+
+  task automatic put_word(input logic [47:0] addr, input logic [31:0] value);
+    for (int b = 0; b < 4; b++) begin
+      mem[addr+48'(b)] = value[b*8+:8];
+    end
+  endtask
+
+  // descriptor read engine
+  typedef struct {
+    logic [47:0] addr;
+    int due;
+  } fetch_t;
+
+  fetch_t fetch_queue[$];
+  int fetch_requests;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_queue.delete();
+      fetch_rd.req_ready <= 1'b0;
+      fetch_rd.rsp_valid <= 1'b0;
+      fetch_rd.rsp_count <= '0;
+      fetch_rd.rsp_last  <= 1'b0;
+      fetch_rd.rsp_error <= 1'b0;
+    end else begin
+      bit showing;
+      if (fetch_rd.req_valid && fetch_rd.req_ready) begin
+        fetch_queue.push_back('{addr: fetch_rd.req_addr, due: cycle + 4 + $urandom_range(0, 24)});
+        fetch_requests++;
+      end
+      fetch_rd.req_ready <= ($urandom_range(0, 3) != 0);
+      showing = fetch_rd.rsp_valid;
+      if (fetch_rd.rsp_valid && fetch_rd.rsp_ready) begin
+        void'(fetch_queue.pop_front());
+        showing = 1'b0;
+      end
+      if (!showing) begin
+        if (fetch_queue.size() != 0 && fetch_queue[0].due <= cycle) begin
+          logic [AXI_DATA_W-1:0] data;
+          for (int b = 0; b < AXI_BYTES; b++) begin
+            data[b*8+:8] = mem_byte(fetch_queue[0].addr + 48'(b));
+          end
+          fetch_rd.rsp_valid <= 1'b1;
+          fetch_rd.rsp_data  <= data;
+          fetch_rd.rsp_count <= BEAT_COUNT_W'(AXI_BYTES);
+          fetch_rd.rsp_last  <= 1'b1;
+          fetch_rd.rsp_error <= fetch_fail.exists(fetch_queue[0].addr);
+        end else begin
+          fetch_rd.rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // completion write engine
+  typedef struct {
+    logic [47:0] addr;
+    logic [255:0] data;
+    int due;
+    bit error;
+  } write_t;
+
+  logic [47:0] write_addr_queue[$];
+  logic [255:0] write_data_queue[$];
+  write_t write_queue[$];
+  bit cpl_fail_next;
+  bit cpl_stall = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_addr_queue.delete();
+      write_data_queue.delete();
+      write_queue.delete();
+      cpl_wr.req_ready  <= 1'b0;
+      cpl_wr.dat_ready  <= 1'b0;
+      cpl_wr.done_valid <= 1'b0;
+      cpl_wr.done_error <= 1'b0;
+    end else begin
+      if (cpl_wr.req_valid && cpl_wr.req_ready) begin
+        write_addr_queue.push_back(cpl_wr.req_addr);
+      end
+      if (cpl_wr.dat_valid && cpl_wr.dat_ready) begin
+        write_data_queue.push_back(cpl_wr.dat_data[255:0]);
+        if (!cpl_wr.dat_last || cpl_wr.dat_count != BEAT_COUNT_W'(CPL_BYTES)) begin
+          fail("completion beat is not one 32-byte last beat");
+        end
+      end
+      cpl_wr.req_ready <= ($urandom_range(0, 2) != 0);
+      cpl_wr.dat_ready <= ($urandom_range(0, 2) != 0);
+      while (write_addr_queue.size() != 0 && write_data_queue.size() != 0) begin
+        write_queue.push_back('{addr: write_addr_queue.pop_front(),
+                              data: write_data_queue.pop_front(),
+                              due: cycle + 6 + $urandom_range(0, 30), error: cpl_fail_next});
+        cpl_fail_next = 1'b0;
+      end
+      cpl_wr.done_valid <= 1'b0;
+      cpl_wr.done_error <= 1'b0;
+      if (write_queue.size() != 0 && write_queue[0].due <= cycle && !cpl_stall) begin
+        write_t w;
+        w = write_queue.pop_front();
+        if (!w.error) begin
+          for (int b = 0; b < CPL_BYTES; b++) begin
+            mem[w.addr+48'(b)] = w.data[b*8+:8];
+          end
+        end
+        cpl_wr.done_valid <= 1'b1;
+        cpl_wr.done_error <= w.error;
+      end
+    end
+  end
+
+  // pipeline: each dispatched job finishes after a delay taken from its tag,
+  // or soon after its kill, and keeps its slot busy for a few cycles more
+  function automatic uln_job_result_t result_of(input logic [31:0] tag);
+    uln_job_result_t r;
+    r.status = tag[F_CRC_FAIL] ? ST_TB_CRC_FAIL : ST_OK;
+    r.tb_crc_ok = !tag[F_CRC_FAIL];
+    r.retry_used = tag[F_RETRY];
+    r.blocks = tag[15:8] + 8'd1;
+    r.blocks_failed = tag[F_CRC_FAIL] ? 8'd1 : 8'd0;
+    r.iter_max = {2'b00, tag[13:8]};
+    r.iter_total = 32'(tag[23:8]) * 3 + 1;
+    return r;
+  endfunction
+
+  bit pipe_active[MAX_JOB_SLOTS];
+  int pipe_left[MAX_JOB_SLOTS];
+  int busy_left[MAX_JOB_SLOTS];
+  logic [31:0] pipe_tag[MAX_JOB_SLOTS];
+  int dispatch_log[$];
+  bit pipe_stall = 1'b0;
+  int max_slots_used;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch.ready <= 1'b0;
+      done.valid <= 1'b0;
+      slot_busy <= '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        pipe_active[s] = 1'b0;
+        busy_left[s]   = 0;
+      end
+      dispatch_log.delete();
+    end else begin
+      int chosen;
+      logic [MAX_JOB_SLOTS-1:0] busy;
+      chosen = -1;
+      if (dispatch.valid && dispatch.ready) begin
+        pipe_active[dispatch.slot] = 1'b1;
+        pipe_tag[dispatch.slot] = dispatch.job.desc.tag;
+        pipe_left[dispatch.slot] = dispatch.job.desc.tag[F_HOLD] ? 1000000
+            : 6 + int'(dispatch.job.desc.tag[11:8]) * 5;
+        dispatch_log.push_back(int'(dispatch.job.queue_id) * 65536 + int'(dispatch.job.seq));
+        if (slot_job[dispatch.slot] != dispatch.job)
+          fail("slot_job differs from the dispatched job");
+        if (dispatch.job.desc.tag[26:24] != dispatch.job.queue_id
+            || dispatch.job.desc.tag[23:8] != dispatch.job.seq) begin
+          fail($sformatf(
+               "dispatched job queue %0d seq %0d carries tag %h",
+               dispatch.job.queue_id,
+               dispatch.job.seq,
+               dispatch.job.desc.tag
+               ));
+        end
+      end
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (pipe_active[s]) begin
+          if (kill[s] && pipe_left[s] > 20) begin
+            pipe_left[s] = 20;
+          end
+          if (pipe_left[s] > 0) begin
+            pipe_left[s]--;
+          end else if (chosen < 0) begin
+            chosen = s;
+          end
+        end
+      end
+      done.valid <= 1'b0;
+      if (chosen >= 0) begin
+        done.valid  <= 1'b1;
+        done.slot   <= SLOT_W'(chosen);
+        done.result <= result_of(pipe_tag[chosen]);
+        pipe_active[chosen] = 1'b0;
+        busy_left[chosen]   = int'(pipe_tag[chosen][10:8]);
+      end
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (!pipe_active[s] && busy_left[s] > 0 && s != chosen) begin
+          busy_left[s]--;
+        end
+        busy[s] = pipe_active[s] || busy_left[s] > 0;
+      end
+      slot_busy <= busy;
+      dispatch.ready <= !pipe_stall && ($urandom_range(0, 3) != 0);
+    end
+  end
+
+  assign axi_idle = (fetch_queue.size() == 0) && !fetch_rd.rsp_valid && (write_queue.size() == 0)
+      && (write_addr_queue.size() == 0) && (write_data_queue.size() == 0) && (slot_busy == '0);
+
+  // slots in use never exceed JOB_SLOTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int used;
+      used = 0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (dut.u_job_table.state[s] != 0) begin
+          used++;
+          if (s >= JOB_SLOTS) begin
+            fail($sformatf("slot %0d used in a build with %0d slots", s, JOB_SLOTS));
+          end
+        end
+      end
+      if (used > max_slots_used) begin
+        max_slots_used = used;
+      end
+    end
+  end
+
+  // register access drives inputs just after the rising edge and samples
+  // outputs at the falling edge
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input int order = 0);
+    bit aw_done;
+    bit w_done;
+    bit got;
+    step();
+    s_axil_awaddr = addr;
+    s_axil_wdata = data;
+    s_axil_wstrb = strb;
+    s_axil_awvalid = (order != 2);
+    s_axil_wvalid = (order != 1);
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    while (!(aw_done && w_done)) begin
+      @(negedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      step();
+      s_axil_awvalid = !aw_done && (order != 2 || w_done);
+      s_axil_wvalid  = !w_done && (order != 1 || aw_done);
+    end
+    s_axil_bready = 1'b1;
+    do begin
+      @(negedge clk);
+      got = s_axil_bvalid;
+      if (got && s_axil_bresp != 2'b00) fail("write response not OKAY");
+      step();
+    end while (!got);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    bit got;
+    step();
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    do begin
+      @(negedge clk);
+      got = s_axil_arready;
+      step();
+    end while (!got);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do begin
+      @(negedge clk);
+      got  = s_axil_rvalid;
+      data = s_axil_rdata;
+      if (got && s_axil_rresp != 2'b00) fail("read response not OKAY");
+      step();
+    end while (!got);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value, input string name);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== value) begin
+      fail($sformatf("%s (0x%04h) reads %h, expected %h", name, addr, data, value));
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // rings
+  logic [47:0] ring_base[NUM_QUEUES];
+  int ring_size[NUM_QUEUES];
+  int ring_prod[NUM_QUEUES];
+  int ring_seq[NUM_QUEUES];
+  logic [47:0] cpl_base;
+  int cpl_size;
+  int cpl_seen;
+  expect_t expected[$];
+  int records = 0;
+
+  task automatic ring_setup(input int q, input logic [47:0] base, input int size);
+    ring_base[q] = base;
+    ring_size[q] = size;
+    ring_prod[q] = 0;
+    ring_seq[q]  = 0;
+    reg_write(RING + 16'(q * 32) + R_CTRL, 0);
+    reg_write(RING + 16'(q * 32) + R_BASE_LO, base[31:0]);
+    reg_write(RING + 16'(q * 32) + R_BASE_HI, {16'h0, base[47:32]});
+    reg_write(RING + 16'(q * 32) + R_SIZE, size);
+    reg_write(RING + 16'(q * 32) + R_CTRL, 1);
+  endtask
+
+  function automatic logic [31:0] make_tag(input int q, input int seq, input logic [7:0] flags);
+    return 32'hA000_0000 + 32'(q) * 32'h0100_0000 + 32'(seq) * 32'h100 + 32'(flags);
+  endfunction
+
+  // write descriptors and advance PROD once
+  task automatic post(input int q, input int count, input logic [7:0] flags = 8'h00,
+                      input kind_e kind = K_NORMAL);
+    for (int i = 0; i < count; i++) begin
+      logic [47:0] addr;
+      logic [31:0] tag;
+      addr = ring_base[q] + 48'(ring_prod[q] * 64);
+      tag  = make_tag(q, ring_seq[q], flags);
+      put_word(addr, 32'h0000_0101);
+      put_word(addr + 4, tag);
+      for (int w = 2; w < 16; w++) begin
+        put_word(addr + 48'(w * 4), 32'(q * 1000 + i * 16 + w));
+      end
+      expected.push_back('{queue_id: q, index: ring_prod[q], seq: ring_seq[q], tag: tag,
+                         kind: kind, seen: 1'b0});
+      ring_prod[q] = (ring_prod[q] + 1) % ring_size[q];
+      ring_seq[q]  = (ring_seq[q] + 1) % 65536;
+    end
+    reg_write(RING + 16'(q * 32) + R_PROD, ring_prod[q]);
+  endtask
+
+  function automatic int find_expected(input int q, input int seq);
+    foreach (expected[i]) begin
+      if (expected[i].queue_id == q && expected[i].seq == seq && !expected[i].seen) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void set_kind(input int q, input int seq, input kind_e kind);
+    int i;
+    i = find_expected(q, seq);
+    if (i >= 0) expected[i].kind = kind;
+  endfunction
+
+  // check one record against what was posted
+  task automatic check_record(input int position);
+    logic [47:0] addr;
+    logic [31:0] w[8];
+    int q;
+    int seq;
+    int i;
+    uln_job_result_t r;
+    addr = cpl_base + 48'(position * 32);
+    for (int k = 0; k < 8; k++) begin
+      w[k] = mem_word(addr + 48'(k * 4));
+    end
+    q   = int'(w[1][2:0]);
+    seq = int'(w[2][15:0]);
+    i   = find_expected(q, seq);
+    records++;
+    if (i < 0) begin
+      fail($sformatf("record at %0d for queue %0d seq %0d was not expected", position, q, seq));
+      return;
+    end
+    expected[i].seen = 1'b1;
+    r = result_of(expected[i].tag);
+    if (w[0] != expected[i].tag)
+      fail($sformatf("record tag %h, expected %h", w[0], expected[i].tag));
+    if (int'(w[1][31:16]) != expected[i].index) begin
+      fail($sformatf("record ring index %0d, expected %0d", w[1][31:16], expected[i].index));
+    end
+    if (w[5] == 0 || w[5] > 100000) fail($sformatf("record cycles %0d out of range", w[5]));
+    if (w[6] != 0 || w[7] != 0 || w[1][7:3] != 0) fail("record reserved bits set");
+    case (expected[i].kind)
+      K_NORMAL: begin
+        if (w[1][15:8] != r.status || w[2][23:16] != r.blocks || w[2][31:24] != r.blocks_failed
+            || w[3] != {16'h0, r.iter_max, 5'h0, r.retry_used, 1'b0, r.tb_crc_ok}
+            || w[4] != r.iter_total) begin
+          fail($sformatf("record of queue %0d seq %0d: %h %h %h %h", q, seq, w[1], w[2], w[3], w[4]
+               ));
+        end
+      end
+      K_ABORT_UNFETCHED: begin
+        if (w[1][15:8] != ST_ABORTED || w[2][31:16] != 0 || w[3] != 0 || w[4] != 0) begin
+          fail($sformatf("unfetched abort of queue %0d seq %0d: %h %h %h", q, seq, w[1], w[2], w[3]
+               ));
+        end
+      end
+      default: begin
+        if (w[1][15:8] != (expected[i].kind == K_KILL_BUS ? ST_BUS_ERROR : ST_ABORTED)
+            || w[2][23:16] != r.blocks || w[2][31:24] != 0 || w[3] != 0 || w[4] != 0) begin
+          fail($sformatf(
+               "killed job of queue %0d seq %0d: %h %h %h %h", q, seq, w[1], w[2], w[3], w[4]));
+        end
+      end
+    endcase
+  endtask
+
+  // read new records, consume them, and stop once every posted job has one
+  task automatic drain(input int limit = 20000);
+    int start;
+    logic [31:0] prod;
+    bit outstanding;
+    start = cycle;
+    do begin
+      reg_read(CPL_PROD, prod);
+      while (cpl_seen != int'(prod)) begin
+        check_record(cpl_seen);
+        cpl_seen = (cpl_seen + 1) % cpl_size;
+      end
+      reg_write(CPL_CONS, cpl_seen);
+      outstanding = 1'b0;
+      foreach (expected[i]) begin
+        if (!expected[i].seen) outstanding = 1'b1;
+      end
+      if (cycle - start > limit) begin
+        fail("records missing after the drain limit");
+        foreach (expected[i]) begin
+          if (!expected[i].seen)
+            $display("  missing queue %0d seq %0d", expected[i].queue_id, expected[i].seq);
+        end
+        outstanding = 1'b0;
+      end
+    end while (outstanding);
+    expected.delete();
+  endtask
+
+  task automatic cpl_setup(input logic [47:0] base, input int size);
+    cpl_base = base;
+    cpl_size = size;
+    reg_write(CPL_BASE_LO, base[31:0]);
+    reg_write(CPL_BASE_HI, {16'h0, base[47:32]});
+    reg_write(CPL_SIZE, size);
+    reg_write(CPL_CTRL, 1);
+  endtask
+
+  // expected fetch order by the arbitration rule, with pointer and used
+  // carried over from one call to the next
+  function automatic void arbitration_order(input logic [7:0] strict, input logic [7:0] weight[8],
+                                            input int count[8], ref int order[$], ref int pointer,
+                                            ref int used);
+    int left  [8];
+    int total;
+    total = 0;
+    for (int q = 0; q < 8; q++) begin
+      left[q] = count[q];
+      total += count[q];
+    end
+    order.delete();
+    for (int n = 0; n < total; n++) begin
+      int pick;
+      pick = -1;
+      for (int q = 0; q < 8 && pick < 0; q++) begin
+        if (strict[q] && left[q] > 0) pick = q;
+      end
+      if (pick < 0) begin
+        int limit;
+        limit = (weight[pointer] == 0) ? 1 : int'(weight[pointer]);
+        if (left[pointer] > 0 && !strict[pointer] && used < limit) begin
+          pick = pointer;
+          used++;
+        end else begin
+          for (int k = 1; k <= 8 && pick < 0; k++) begin
+            int q;
+            q = (pointer + k) % 8;
+            if (left[q] > 0 && !strict[q]) pick = q;
+          end
+          pointer = pick;
+          used = 1;
+        end
+      end
+      left[pick]--;
+      order.push_back(pick);
+    end
+  endfunction
+
+  task automatic check_order(input int order[$], input string name);
+    if (dispatch_log.size() != order.size()) begin
+      fail($sformatf("%s: %0d dispatched, %0d posted", name, dispatch_log.size(), order.size()));
+    end
+    foreach (order[i]) begin
+      if (i < dispatch_log.size() && dispatch_log[i] / 65536 != order[i]) begin
+        fail($sformatf(
+             "%s: dispatch %0d from queue %0d, expected queue %0d",
+             name,
+             i,
+             dispatch_log[i] / 65536,
+             order[i]
+             ));
+      end
+    end
+  endtask
+
+  function automatic int slot_of(input int q, input int seq);
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      if (pipe_active[s] && int'(pipe_tag[s][26:24]) == q && int'(pipe_tag[s][23:8]) == seq)
+        return s;
+    end
+    return -1;
+  endfunction
+
+  task automatic abort(input int q, input int seq, input logic [1:0] outcome, input string name);
+    logic [31:0] data;
+    reg_write(ABORT, 32'(seq) * 32'h1_0000 + 32'(q));
+    reg_read(ABORT_STATUS, data);
+    if (data !== {30'h0, outcome}) begin
+      fail($sformatf("%s: ABORT_STATUS %0d, expected %0d", name, data, outcome));
+    end
+  endtask
+
+  task automatic reset_block(input int cycles);
+    step();
+    rst_n = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid || irq) begin
+        fail("register slave active during reset");
+      end
+      step();
+    end
+  endtask
+
+  // AR is offered in the first cycle with rst_n high
+  task automatic first_read_after_reset();
+    bit got;
+    logic [31:0] data;
+    rst_n = 1'b1;
+    s_axil_araddr = VERSION;
+    s_axil_arvalid = 1'b1;
+    @(negedge clk);
+    if (!s_axil_arready) fail("AR not ready in the first cycle after reset");
+    step();
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do begin
+      @(negedge clk);
+      got  = s_axil_rvalid;
+      data = s_axil_rdata;
+      step();
+    end while (!got);
+    s_axil_rready = 1'b0;
+    if (data != 32'h0001_0000) fail($sformatf("VERSION after reset reads %h", data));
+  endtask
+
+  task automatic check_reset_values();
+    expect_reg(VERSION, 32'h0001_0000, "VERSION");
+    expect_reg(CAPABILITY, 32'(384) | (32'(1) << 14) | (32'(JOB_SLOTS) << 16) | (32'(1) << 20),
+               "CAPABILITY");
+    expect_reg(CONTROL, 0, "CONTROL");
+    expect_reg(STATUS, 1, "STATUS");
+    expect_reg(GLOBAL_ERROR, 0, "GLOBAL_ERROR");
+    expect_reg(ARB_MODE, 0, "ARB_MODE");
+    expect_reg(ARB_WEIGHT_LO, 32'h0101_0101, "ARB_WEIGHT_LO");
+    expect_reg(ARB_WEIGHT_HI, 32'h0101_0101, "ARB_WEIGHT_HI");
+    expect_reg(OFFSET_BG1, 32'h0000_0102, "OFFSET_BG1");
+    expect_reg(OFFSET_BG2, 32'h0000_0102, "OFFSET_BG2");
+    expect_reg(ABORT, 0, "ABORT");
+    expect_reg(ABORT_STATUS, 0, "ABORT_STATUS");
+    expect_reg(IRQ_STATUS, 0, "IRQ_STATUS");
+    expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE");
+    expect_reg(COAL_COUNT, 1, "COAL_COUNT");
+    expect_reg(COAL_TIMER, 0, "COAL_TIMER");
+    expect_reg(IRQ_PENDING, 0, "IRQ_PENDING");
+    expect_reg(HARQ_BASE_LO, 0, "HARQ_BASE_LO");
+    expect_reg(HARQ_BASE_HI, 0, "HARQ_BASE_HI");
+    expect_reg(HARQ_STRIDE, 0, "HARQ_STRIDE");
+    expect_reg(HARQ_INV_STATUS, 0, "HARQ_INV_STATUS");
+    expect_reg(HARQ_INV_CLEAR, 0, "HARQ_INV_CLEAR");
+    for (int i = 0; i < 8; i++) expect_reg(HARQ_INV_ENTRY + 16'(4 * i), 0, "HARQ_INV_ENTRY");
+    for (int i = 0; i < 4; i++) expect_reg(PENDING_ABORT + 16'(4 * i), 0, "PENDING_ABORT");
+    for (int q = 0; q < 8; q++) begin
+      for (int r = 0; r < 8; r++) begin
+        expect_reg(RING + 16'(q * 32 + r * 4), 0, $sformatf("RING %0d register %0d", q, r));
+      end
+    end
+    for (int r = 0; r < 6; r++) expect_reg(CPL_BASE_LO + 16'(r * 4), 0, "CPL register");
+    expect_reg(16'h0300, 0, "undefined offset");
+    if (offset_bg1 != 2 || retry_offset_bg1 != 1 || offset_bg2 != 2 || retry_offset_bg2 != 1) begin
+      fail("offset outputs differ from reset values");
+    end
+  endtask
+
+  // a read that arrives with a write must return the written value
+  task automatic write_and_read(input logic [15:0] addr, input logic [31:0] value);
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    bit b_done;
+    bit r_done;
+    logic [31:0] data;
+    step();
+    s_axil_awaddr = addr;
+    s_axil_wdata = value;
+    s_axil_wstrb = 4'hF;
+    s_axil_araddr = addr;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    s_axil_arvalid = 1'b1;
+    s_axil_bready = 1'b1;
+    s_axil_rready = 1'b1;
+    {aw_done, w_done, ar_done, b_done, r_done} = '0;
+    while (!(b_done && r_done)) begin
+      @(negedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      if (s_axil_arvalid && s_axil_arready) ar_done = 1'b1;
+      if (s_axil_bvalid) b_done = 1'b1;
+      if (s_axil_rvalid) begin
+        r_done = 1'b1;
+        data   = s_axil_rdata;
+      end
+      step();
+      s_axil_awvalid = !aw_done;
+      s_axil_wvalid  = !w_done;
+      s_axil_arvalid = !ar_done;
+      s_axil_bready  = !b_done;
+      s_axil_rready  = !r_done;
+    end
+    if (data != value)
+      fail($sformatf("read in the write's cycle returns %h, expected %h", data, value));
+  endtask
+
+  int order[$];
+  logic [7:0] weights[8];
+  int counts[8];
+  logic [31:0] data;
+  int slot;
+  int start;
+  int first;
+  int pointer;
+  int used;
+
+  initial begin
+    // reset and reset values
+    reset_block(4);
+    first_read_after_reset();
+    check_reset_values();
+
+    // access rules
+    reg_write(ARB_WEIGHT_LO, 32'hAABB_CCDD, 4'b0101);
+    expect_reg(ARB_WEIGHT_LO, 32'h01BB_01DD, "ARB_WEIGHT_LO after strobed write");
+    reg_write(ARB_WEIGHT_LO, 32'h0101_0101);
+    reg_write(ARB_WEIGHT_HI, 32'h0403_0201, 4'hF, 2);
+    expect_reg(ARB_WEIGHT_HI, 32'h0403_0201, "ARB_WEIGHT_HI after W before AW");
+    reg_write(ARB_WEIGHT_HI, 32'h0101_0101, 4'hF, 1);
+    write_and_read(COAL_TIMER, 32'h1234_5678);
+    reg_write(COAL_TIMER, 0);
+    reg_write(HARQ_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(HARQ_BASE_LO, 32'hFFFF_FFC0, "HARQ_BASE_LO low bits");
+    reg_write(HARQ_STRIDE, 32'h0001_2345);
+    expect_reg(HARQ_STRIDE, 32'h0001_2340, "HARQ_STRIDE low bits");
+    reg_write(HARQ_BASE_HI, 32'hFFFF_ABCD);
+    expect_reg(HARQ_BASE_HI, 32'h0000_ABCD, "HARQ_BASE_HI");
+    if (harq_base != 48'hABCD_FFFF_FFC0 || harq_stride != 32'h0001_2340) fail("HARQ outputs");
+    reg_write(OFFSET_BG2, 32'hFFFF_FFFF);
+    expect_reg(OFFSET_BG2, 32'h0000_1F1F, "OFFSET_BG2 fields");
+    if (offset_bg2 != 5'h1F || retry_offset_bg2 != 5'h1F) fail("OFFSET_BG2 outputs");
+    reg_write(OFFSET_BG2, 32'h0000_0102);
+    reg_write(VERSION, 32'hFFFF_FFFF);
+    expect_reg(VERSION, 32'h0001_0000, "VERSION after write");
+    reg_write(CPL_PROD, 32'h0000_0005);
+    expect_reg(CPL_PROD, 0, "CPL_PROD after write");
+    reg_write(CPL_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(CPL_BASE_LO, 32'hFFFF_FFE0, "CPL_BASE_LO low bits");
+    reg_write(HARQ_INV_CLEAR, 32'h0000_0003);
+    expect_reg(HARQ_INV_STATUS, 0, "HARQ_INV_STATUS");
+
+    // one job end to end
+    cpl_setup(48'h00AB_0000_1000, 16);
+    cpl_seen = 0;
+    ring_setup(0, 48'h0012_3456_0000, 8);
+    reg_write(IRQ_ENABLE, 1);
+    reg_write(CONTROL, 1);
+    post(0, 1, 8'h00);
+    drain();
+    expect_reg(CPL_PROD, 1, "CPL_PROD after one job");
+    expect_reg(RING + R_CONS, 1, "CONS after one job");
+    expect_reg(RING + R_SEQ, 1, "SEQ after one job");
+    expect_reg(IRQ_PENDING, 1, "IRQ_PENDING after one job");
+    expect_reg(IRQ_STATUS, 1, "IRQ_STATUS after one job");
+    if (!irq) fail("irq low after a completion with COAL_COUNT 1");
+    reg_write(IRQ_STATUS, 1);
+    expect_reg(IRQ_PENDING, 0, "IRQ_PENDING after acknowledge");
+    wait_cycles(3);
+    if (irq) fail("irq high after acknowledge");
+    expect_reg(STATUS, 1, "STATUS idle after one job");
+
+    // a ring of eight entries wraps
+    post(0, 7, 8'h01);
+    drain();
+    post(0, 3, 8'h02);
+    drain();
+    expect_reg(RING + R_CONS, 3, "CONS after wrap");
+    expect_reg(RING + R_SEQ, 11, "SEQ after wrap");
+
+    // strict and weighted arbitration; every fetch so far came from queue 0
+    // with weight 1, so the pointer is on queue 0 with one fetch counted
+    pointer = 0;
+    used = 1;
+    reg_write(CONTROL, 0);
+    for (int q = 1; q < 8; q++) ring_setup(q, 48'h0000_0100_0000 + 48'(q) * 48'h1_0000, 64);
+    weights = '{8'd3, 8'd1, 8'd1, 8'd0, 8'd2, 8'd1, 8'd1, 8'd1};
+    counts  = '{5, 3, 3, 2, 4, 0, 0, 3};
+    reg_write(ARB_MODE, 32'h0000_0004);
+    reg_write(ARB_WEIGHT_LO, {weights[3], weights[2], weights[1], weights[0]});
+    reg_write(ARB_WEIGHT_HI, {weights[7], weights[6], weights[5], weights[4]});
+    for (int q = 0; q < 8; q++) begin
+      if (counts[q] != 0) post(q, counts[q], 8'h00);
+    end
+    dispatch_log.delete();
+    arbitration_order(8'h04, weights, counts, order, pointer, used);
+    reg_write(CONTROL, 1);
+    drain();
+    check_order(order, "strict and weighted");
+
+    // all weighted
+    reg_write(ARB_MODE, 0);
+    reg_write(CONTROL, 0);
+    weights = '{8'd2, 8'd1, 8'd1, 8'd1, 8'd1, 8'd3, 8'd1, 8'd1};
+    counts  = '{6, 0, 2, 0, 0, 7, 0, 1};
+    reg_write(ARB_WEIGHT_LO, {weights[3], weights[2], weights[1], weights[0]});
+    reg_write(ARB_WEIGHT_HI, {weights[7], weights[6], weights[5], weights[4]});
+    for (int q = 0; q < 8; q++) begin
+      if (counts[q] != 0) post(q, counts[q], 8'h00);
+    end
+    dispatch_log.delete();
+    arbitration_order(8'h00, weights, counts, order, pointer, used);
+    reg_write(CONTROL, 1);
+    drain();
+    check_order(order, "weighted");
+    $display("weighted pointer left on queue %0d after %0d fetches", pointer, used);
+    $display("arbitration checked, at most %0d slots in use", max_slots_used);
+
+    // completion ring full and disabled
+    reg_read(CPL_PROD, data);
+    reg_write(CPL_CONS, data);
+    post(1, 17, 8'h00);
+    wait_cycles(3000);
+    expect_reg(CPL_PROD, (data + 15) % 16, "CPL_PROD with the ring full");
+    drain();
+    reg_write(CPL_CTRL, 0);
+    post(2, 1, 8'h00);
+    wait_cycles(500);
+    expect_reg(CPL_PROD, cpl_seen, "CPL_PROD with the ring disabled");
+    reg_write(CPL_CTRL, 1);
+    drain();
+
+    // interrupt count and timer triggers
+    reg_write(IRQ_STATUS, 1);
+    reg_write(COAL_COUNT, 3);
+    post(3, 2, 8'h00);
+    drain();
+    expect_reg(IRQ_PENDING, 2, "IRQ_PENDING below the count");
+    expect_reg(IRQ_STATUS, 0, "IRQ_STATUS below the count");
+    if (irq) fail("irq below the count");
+    post(3, 1, 8'h00);
+    drain();
+    expect_reg(IRQ_STATUS, 1, "IRQ_STATUS at the count");
+    if (!irq) fail("irq low at the count");
+    reg_write(IRQ_STATUS, 1);
+    reg_write(COAL_COUNT, 0);
+    reg_write(COAL_TIMER, 200);
+    post(3, 1, 8'h00);
+    do reg_read(IRQ_PENDING, data); while (data == 0);
+    start = cycle;
+    wait_cycles(140);
+    expect_reg(IRQ_STATUS, 0, "IRQ_STATUS before the timer");
+    while (cycle < start + 215) @(posedge clk);
+    expect_reg(IRQ_STATUS, 1, "IRQ_STATUS after the timer");
+    drain();
+    reg_write(IRQ_STATUS, 1);
+    reg_write(COAL_TIMER, 0);
+    reg_write(COAL_COUNT, 1);
+
+    // quiesce
+    reg_write(CONTROL, 3);
+    post(4, 2, 8'h00);
+    wait_cycles(300);
+    expect_reg(RING + 16'(4 * 32) + R_CONS, 4, "CONS while quiesced");
+    expect_reg(STATUS, 3, "STATUS quiesced and idle");
+    reg_write(CONTROL, 1);
+    drain();
+    post(4, 1, 8'h04);
+    wait_cycles(200);
+    reg_write(CONTROL, 3);
+    expect_reg(STATUS, 0, "STATUS quiesce with a job in a slot");
+    slot = slot_of(4, 6);
+    if (slot < 0) fail("held job not found");
+    else begin
+      set_kind(4, 6, K_KILL_ABORT);
+      abort(4, 6, ABORT_KILLED, "abort of a held job");
+      if (!kill[slot]) fail("kill not raised by abort");
+      slot_bus_error[slot] = 1'b1;
+      step();
+      slot_bus_error = '0;
+    end
+    drain();
+    expect_reg(STATUS, 3, "STATUS quiesced after the job");
+    reg_write(CONTROL, 1);
+
+    // bus error kill
+    post(4, 1, 8'h04);
+    wait_cycles(200);
+    slot = slot_of(4, 7);
+    if (slot < 0) fail("held job not found");
+    else begin
+      set_kind(4, 7, K_KILL_BUS);
+      slot_bus_error[slot] = 1'b1;
+      step();
+      slot_bus_error = '0;
+      wait_cycles(2);
+      if (!kill[slot]) fail("kill not raised by a bus error");
+      abort(4, 7, ABORT_KILLED, "abort after a bus error");
+    end
+    drain();
+    abort(4, 7, ABORT_REFUSED, "abort after the completion");
+
+    // pending aborts
+    reg_write(CONTROL, 0);
+    first = ring_seq[5];
+    post(5, 6, 8'h00);
+    abort(5, first + 1, ABORT_PENDING, "abort of an unfetched job");
+    abort(5, first + 1, ABORT_PENDING, "second abort of the same job");
+    expect_reg(PENDING_ABORT, {16'(first + 1), 1'b1, 12'h0, 3'd5}, "PENDING_ABORT 0");
+    expect_reg(PENDING_ABORT + 4, 0, "PENDING_ABORT 1 after a repeated abort");
+    abort(5, first + 6, ABORT_REFUSED, "abort of a job not posted");
+    abort(5, first + 3, ABORT_PENDING, "abort 3");
+    abort(5, first + 4, ABORT_PENDING, "abort 4");
+    abort(5, first + 5, ABORT_PENDING, "abort 5");
+    abort(5, first + 2, ABORT_REFUSED, "abort with the table full");
+    abort(6, 0, ABORT_REFUSED, "abort on an empty ring");
+    set_kind(5, first + 1, K_ABORT_UNFETCHED);
+    set_kind(5, first + 3, K_ABORT_UNFETCHED);
+    set_kind(5, first + 4, K_ABORT_UNFETCHED);
+    set_kind(5, first + 5, K_ABORT_UNFETCHED);
+    dispatch_log.delete();
+    reg_write(CONTROL, 1);
+    drain();
+    if (dispatch_log.size() != 2)
+      fail($sformatf("%0d jobs dispatched, expected 2", dispatch_log.size()));
+    for (int i = 0; i < 4; i++) expect_reg(PENDING_ABORT + 16'(4 * i), 0, "PENDING_ABORT consumed");
+    abort(5, first, ABORT_REFUSED, "abort of a consumed job");
+
+    // fetch error stops only its ring
+    fetch_fail[ring_base[6]+48'(64)] = 1'b1;
+    reg_write(IRQ_ENABLE, 2);
+    post(6, 3, 8'h00);
+    post(7, 2, 8'h00);
+    wait_cycles(600);
+    expect_reg(RING + 16'(6 * 32) + R_STATUS, 1, "FETCH_ERROR");
+    expect_reg(GLOBAL_ERROR, 32'h0000_4000, "GLOBAL_ERROR queue bit");
+    reg_write(IRQ_STATUS, 1);
+    expect_reg(IRQ_STATUS, 2, "IRQ_STATUS error");
+    if (!irq) fail("irq low with a fetch error enabled");
+    expect_reg(RING + 16'(6 * 32) + R_CONS, 1, "CONS stops at the failed descriptor");
+    expect_reg(RING + 16'(6 * 32) + R_SEQ, 1, "SEQ stops at the failed descriptor");
+    fetch_fail.delete();
+    reg_write(RING + 16'(6 * 32) + R_STATUS, 1);
+    expect_reg(GLOBAL_ERROR, 0, "GLOBAL_ERROR after the ring clear");
+    drain();
+    expect_reg(RING + 16'(6 * 32) + R_CONS, 3, "CONS after the fetch error");
+    reg_write(IRQ_ENABLE, 1);
+
+    // ring enable restarts CONS and SEQ but leaves PROD alone, so software
+    // zeroes PROD while the ring is off
+    reg_write(RING + 16'(6 * 32) + R_CTRL, 0);
+    reg_write(RING + 16'(6 * 32) + R_PROD, 0);
+    reg_write(RING + 16'(6 * 32) + R_CTRL, 1);
+    expect_reg(RING + 16'(6 * 32) + R_CONS, 0, "CONS after enable");
+    expect_reg(RING + 16'(6 * 32) + R_SEQ, 0, "SEQ after enable");
+    ring_prod[6] = 0;
+    ring_seq[6]  = 0;
+    post(6, 2, 8'h00);
+    drain();
+
+    // random traffic on every ring with backpressure
+    reg_write(ARB_MODE, 32'h0000_0081);
+    for (int round = 0; round < 6; round++) begin
+      for (int q = 0; q < 8; q++) begin
+        post(q, $urandom_range(0, 5), 8'($urandom_range(0, 3)));
+      end
+      pipe_stall = (round % 2) == 1;
+      wait_cycles(100);
+      pipe_stall = 1'b0;
+      drain();
+    end
+
+    // completion write error halts the ring
+    cpl_fail_next = 1'b1;
+    post(0, 2, 8'h00);
+    wait_cycles(800);
+    expect_reg(GLOBAL_ERROR, 1, "GLOBAL_ERROR after a completion write error");
+    expect_reg(CPL_PROD, cpl_seen, "CPL_PROD after a completion write error");
+    reg_write(GLOBAL_ERROR, 1);
+    expect_reg(GLOBAL_ERROR, 0, "GLOBAL_ERROR cleared");
+    wait_cycles(300);
+    expect_reg(CPL_PROD, cpl_seen, "CPL_PROD stays after the error");
+    expected.delete();
+
+    // reset in mid-traffic, then everything again from reset values
+    post(1, 4, 8'h00);
+    wait_cycles(40);
+    reset_block(3);
+    expected.delete();
+    first_read_after_reset();
+    check_reset_values();
+    cpl_setup(48'h00AB_0000_1000, 16);
+    cpl_seen = 0;
+    ring_setup(2, 48'h0000_0200_0000, 16);
+    reg_write(CONTROL, 1);
+    post(2, 3, 8'h00);
+    drain();
+
+    $display("%0d records checked, %0d descriptor fetches", records, fetch_requests);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
