@@ -360,7 +360,11 @@ Descriptor rings
 Ring q holds SIZE descriptors of 64 bytes at BASE + 64 i. It is empty when
 PROD equals CONS and full when PROD + 1 equals CONS modulo SIZE. Software
 writes descriptor PROD and then advances PROD. Setting CTRL.ENABLE from 0 to
-1 sets CONS and SEQ to zero, so software writes PROD only after enabling.
+1 sets CONS and SEQ to zero and empties the ring's pending aborts. PROD
+keeps its value, so software sets PROD to zero while the ring is disabled.
+GLOBAL_ERROR bits 15 to 8 show the rings' FETCH_ERROR bits, and writing 1
+to either register clears the bit. Fetches in flight on a ring that is
+disabled or gets a fetch error are dropped, and their slots are released.
 
 The block fetches from a ring while CONTROL.ENABLE and the ring's ENABLE are
 set, QUIESCE is clear, the ring's FETCH_ERROR is clear, the ring is not
@@ -377,7 +381,8 @@ taken before any weighted queue. Weighted queues share what is left by
 weighted round robin counted in descriptors: the pointer stays on a queue
 for up to its weight in consecutive fetches (a weight of 0 counts as 1) and
 then moves to the next weighted queue in ascending order that has a
-descriptor waiting.
+descriptor waiting. Only weighted grants count toward a queue's run, and the
+count carries across a change of ARB_WEIGHT.
 
 Descriptor
 ----------
@@ -498,7 +503,7 @@ order; each record names its queue, ring index and sequence number.
    * - 4
      - ITER_TOTAL
    * - 5
-     - CYCLES from fetch to completion write
+     - CYCLES from the descriptor fetch request to the commit point
    * - 6, 7
      - zero
 
@@ -534,7 +539,10 @@ IRQ_STATUS.COMPLETION is set when IRQ_PENDING reaches COAL_COUNT (count
 trigger enabled), or when the oldest unacknowledged completion has waited
 COAL_TIMER cycles (timer trigger enabled). Writing 1 to IRQ_STATUS.COMPLETION
 clears it, clears IRQ_PENDING and restarts the timer with the next
-completion. IRQ_STATUS.ERROR is set while GLOBAL_ERROR or any ring's
+completion. The count trigger fires while IRQ_PENDING is at or above
+COAL_COUNT, the timer runs from the write response of the oldest
+unacknowledged record, a record written in the same cycle as the
+acknowledgement counts after it, and IRQ_PENDING stops at 0xFFFF. IRQ_STATUS.ERROR is set while GLOBAL_ERROR or any ring's
 FETCH_ERROR is set and cannot be cleared in IRQ_STATUS. ``irq`` is the OR of
 the IRQ_STATUS bits that are enabled in IRQ_ENABLE.
 
@@ -553,8 +561,14 @@ response is returned only after the outcome is in ABORT_STATUS:
 * refused: the job's completion write has been issued, it was consumed and
   is in no slot, it has not been posted, or the table is full.
 
-The completion write's issue is the single commit point, so a job never gets
-two records, and a sequence number is never reused while the job it named
+An abort of a ring that is disabled is refused unless the job is in a slot.
+An abort of a sequence number that is already pending answers pending and
+takes no new entry. When an abort and an error response for the same job
+meet, the first cause decides the status, and an abort in the same cycle as
+the error wins. The outcome is decided in three cycles.
+
+The completion write's issue (the record's request to the data mover) is
+the single commit point, so a job never gets two records, and a sequence number is never reused while the job it named
 can still be aborted (the ring holds at most 65,535 entries).
 
 HARQ ownership
@@ -607,7 +621,7 @@ Kill and errors
    * - error response on a descriptor fetch
      - the ring's FETCH_ERROR and the interrupt are set and the ring stops until FETCH_ERROR is cleared; CONS does not advance
    * - error response on a completion write
-     - GLOBAL_ERROR bit 0 is set, the interrupt is raised, and no further completion is written until reset
+     - GLOBAL_ERROR bit 0 is set, the interrupt is raised, CPL_PROD stays at the failed record, and no further completion is written until reset (clearing the bit does not restart them)
    * - abort
      - as above
 
