@@ -1,0 +1,7 @@
+rtl/seg/uln_cb_pkg.sv
+rtl/seg/uln_cb_if.sv
+rtl/seg/uln_crc.sv
+rtl/seg/uln_seg_calc.sv
+rtl/seg/uln_dec_seq.sv
+rtl/seg/uln_cb_writer.sv
+rtl/seg/uln_cb_concat.sv

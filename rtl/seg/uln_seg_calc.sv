@@ -1,0 +1,733 @@
+module uln_seg_calc
+  import uln_pkg::*;
+#(
+    parameter int unsigned LANES = 384,
+    parameter bit ENCODER_EN = 1'b1,
+    parameter bit HARQ_EN = 1'b1,
+    parameter bit RETRY_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    uln_job_if.sink job,
+    input logic [OFFSET_W-1:0] offset_bg1,
+    input logic [OFFSET_W-1:0] retry_offset_bg1,
+    input logic [OFFSET_W-1:0] offset_bg2,
+    input logic [OFFSET_W-1:0] retry_offset_bg2,
+    input logic [31:0] harq_stride,
+    input logic [MAX_JOB_SLOTS-1:0] kill,
+    uln_blk_if.source blk
+);
+
+  import uln_code_rom_pkg::NUM_LIFT;
+  import uln_code_rom_pkg::LIFT_ZC;
+  import uln_code_rom_pkg::LIFT_SET;
+  import uln_code_rom_pkg::LIFT_A;
+  import uln_code_rom_pkg::LIFT_J;
+
+  localparam int unsigned DIV_W = 32;
+  localparam int unsigned MUL_B_W = 8;
+  localparam int unsigned CB_CRC_BITS = 24;
+  localparam int unsigned TB_CRC24_MIN = 3825;
+  localparam int unsigned TBS_MAX_BG1 = MAX_BLOCKS * (KCB_BG1 - CB_CRC_BITS) - 24;
+  localparam int unsigned TBS_MAX_BG2 = MAX_BLOCKS * (KCB_BG2 - CB_CRC_BITS) - 24;
+
+  // the combiner and the encoder are not part of this build yet, so their jobs are refused
+  // whatever HARQ_EN and ENCODER_EN say.
+  localparam bit ENCODER_PRESENT = ENCODER_EN && 1'b0;
+  localparam bit COMBINER_PRESENT = HARQ_EN && 1'b0;
+
+  typedef enum logic [4:0] {
+    IDLE,
+    CHECK,
+    SIZE,
+    SEGMENT,
+    DIV_BLOCKS,
+    BLOCKS_KNOWN,
+    MUL_CRC,
+    ADD_CRC,
+    DIV_KPRIME,
+    ZC_COMPARE,
+    ZC_PICK,
+    ZC_LOAD,
+    MUL_K,
+    MUL_N,
+    LBRM_SUM,
+    DIV_NCB,
+    NCB_MIN,
+    MUL_K0,
+    DIV_K0,
+    MUL_K0_ZC,
+    DIV_SYMBOLS,
+    DIV_E,
+    MUL_SYMBOLS,
+    MUL_E,
+    E_SUM,
+    E_CHECK,
+    EMIT,
+    JOB_END
+  } state_e;
+
+  state_e state;
+
+  // job fields
+  logic [SLOT_W-1:0] slot;
+  logic [3:0] opcode;
+  logic bg2;
+  logic [1:0] rv;
+  logic [3:0] qm;
+  logic [2:0] layers;
+  logic [5:0] qm_layers;
+  logic early_term_en;
+  logic retry_en;
+  logic harq_en;
+  logic lbrm_en;
+  logic [31:0] tbs;
+  logic [31:0] g;
+  logic [31:0] tbs_lbrm;
+  logic [ITER_W-1:0] max_iter;
+  logic [OFFSET_W-1:0] offset;
+  logic [OFFSET_W-1:0] retry_offset;
+
+  // derived values
+  logic [7:0] status;
+  logic field_error;
+  logic blocks_known;
+  logic [TBS_W-1:0] b_size;
+  logic multi_block;
+  logic [2:0] kb_sel;
+  logic [BLOCK_W-1:0] blocks;
+  logic [TBS_W-1:0] b_prime;
+  logic [K_W-1:0] k_prime;
+  logic [NUM_LIFT-1:0] lift_ge;
+  logic [NUM_LIFT-1:0] lift_first;
+  logic [ZC_W-1:0] zc;
+  logic [SET_W-1:0] set_idx;
+  logic [3:0] zc_a;
+  logic [2:0] zc_j;
+  logic [K_W-1:0] k;
+  logic [N_W-1:0] n;
+  logic [DIV_W-1:0] lbrm_limit;
+  logic [N_W-1:0] ncb;
+  logic [DIV_W-1:0] ncb_quotient;
+  logic [DIV_W-1:0] k0_product;
+  logic [7:0] k0_quotient;
+  logic [N_W-1:0] k0;
+  logic [DIV_W-1:0] symbols;
+  logic [DIV_W-1:0] symbols_per_block;
+  logic [BLOCK_W-1:0] blocks_up;
+  logic [BLOCK_W-1:0] lo_blocks;
+  logic [31:0] sym_lo;
+  logic [31:0] sym_hi;
+  logic [31:0] e_lo;
+  logic [31:0] e_hi;
+
+  // block emission
+  logic [BLOCK_W-1:0] block;
+  logic [BLOCK_W-1:0] lo_left;
+  logic use_hi;
+  logic [31:0] llr_sum;
+  logic [31:0] csi_sum;
+
+  // token register
+  logic out_valid;
+  uln_tok_kind_e out_kind;
+  logic [SLOT_W-1:0] out_slot;
+  uln_blk_params_t out_params;
+  logic [31:0] out_llr_offset;
+  logic [31:0] out_csi_offset;
+  logic [7:0] out_end_status;
+
+  assign blk.valid = out_valid;
+  assign blk.kind = out_kind;
+  assign blk.slot = out_slot;
+  assign blk.params = out_params;
+  assign blk.llr_offset = out_llr_offset;
+  assign blk.csi_offset = out_csi_offset;
+  assign blk.end_status = out_end_status;
+
+  assign job.ready = (state == IDLE);
+
+  logic slot_killed;
+  logic out_free;
+  logic b_over_kcb;
+
+  assign b_over_kcb = b_size > (bg2 ? TBS_W'(KCB_BG2) : TBS_W'(KCB_BG1));
+
+  assign slot_killed = kill[slot];
+  assign out_free = !out_valid || blk.ready;
+
+  // shared divider
+  logic div_start_valid;
+  logic div_start_ready;
+  logic [DIV_W-1:0] div_dividend;
+  logic [DIV_W-1:0] div_divisor;
+  logic div_done_valid;
+  logic [DIV_W-1:0] div_quotient;
+  logic [DIV_W-1:0] div_remainder;
+  logic div_started;
+  logic div_state;
+  logic div_finish;
+  logic [K_W-1:0] div_quotient_up;
+
+  assign div_state = (state == DIV_BLOCKS) || (state == DIV_KPRIME) || (state == DIV_NCB) ||
+      (state == DIV_K0) || (state == DIV_SYMBOLS) || (state == DIV_E);
+  assign div_start_valid = div_state && !div_started;
+  assign div_finish = div_state && div_started && div_done_valid;
+  assign div_quotient_up = K_W'(div_quotient) + K_W'(div_remainder != '0);
+
+  always_comb begin
+    div_dividend = '0;
+    div_divisor  = DIV_W'(1);
+    unique case (state)
+      DIV_BLOCKS: begin
+        div_dividend = DIV_W'(b_size);
+        div_divisor  = bg2 ? DIV_W'(KCB_BG2 - CB_CRC_BITS) : DIV_W'(KCB_BG1 - CB_CRC_BITS);
+      end
+      DIV_KPRIME: begin
+        div_dividend = DIV_W'(b_prime);
+        div_divisor  = DIV_W'(blocks);
+      end
+      DIV_NCB: begin
+        div_dividend = lbrm_limit;
+        div_divisor  = DIV_W'({blocks, 1'b0});
+      end
+      DIV_K0: begin
+        div_dividend = k0_product;
+        div_divisor  = DIV_W'(n);
+      end
+      DIV_SYMBOLS: begin
+        div_dividend = g;
+        div_divisor  = DIV_W'(qm_layers);
+      end
+      DIV_E: begin
+        div_dividend = symbols;
+        div_divisor  = DIV_W'(blocks);
+      end
+      default: ;
+    endcase
+  end
+
+  // the divider result is always taken, so a divide left behind by a kill drains on its own
+  uln_divider #(
+      .WIDTH(DIV_W)
+  ) u_divider (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(div_start_valid),
+      .start_ready(div_start_ready),
+      .dividend(div_dividend),
+      .divisor(div_divisor),
+      .done_valid(div_done_valid),
+      .done_ready(1'b1),
+      .quotient(div_quotient),
+      .remainder(div_remainder)
+  );
+
+  // shift-add multiplier, one multiplier bit per cycle
+  logic mul_state;
+  logic mul_busy;
+  logic mul_done;
+  logic [31:0] mul_acc;
+  logic [31:0] mul_a;
+  logic [MUL_B_W-1:0] mul_b;
+  logic [31:0] mul_a_init;
+  logic [MUL_B_W-1:0] mul_b_init;
+
+  assign mul_state = (state == MUL_CRC) || (state == MUL_K) || (state == MUL_N) ||
+      (state == MUL_K0) || (state == MUL_K0_ZC) || (state == MUL_SYMBOLS) || (state == MUL_E);
+  assign mul_done = mul_busy && (mul_b == '0);
+
+  always_comb begin
+    mul_a_init = '0;
+    mul_b_init = '0;
+    unique case (state)
+      MUL_CRC: begin
+        mul_a_init = 32'(blocks);
+        mul_b_init = MUL_B_W'(CB_CRC_BITS);
+      end
+      MUL_K: begin
+        mul_a_init = 32'(zc);
+        mul_b_init = bg2 ? MUL_B_W'(BG2_INFO_COLS) : MUL_B_W'(BG1_INFO_COLS);
+      end
+      MUL_N: begin
+        mul_a_init = 32'(zc);
+        mul_b_init = bg2 ? MUL_B_W'(BG2_COLS - 2) : MUL_B_W'(BG1_COLS - 2);
+      end
+      MUL_K0: begin
+        mul_a_init = 32'(ncb);
+        mul_b_init = k0_numerator(bg2, rv);
+      end
+      MUL_K0_ZC: begin
+        mul_a_init = 32'(zc);
+        mul_b_init = k0_quotient;
+      end
+      MUL_SYMBOLS: begin
+        mul_a_init = symbols_per_block;
+        mul_b_init = MUL_B_W'(layers);
+      end
+      MUL_E: begin
+        mul_a_init = sym_lo;
+        mul_b_init = MUL_B_W'(qm);
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mul_busy <= 1'b0;
+    end else begin
+      mul_busy <= mul_state && !mul_done && !slot_killed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mul_state && !mul_busy) begin
+      mul_acc <= '0;
+      mul_a   <= mul_a_init;
+      mul_b   <= mul_b_init;
+    end else if (mul_busy) begin
+      if (mul_b[0]) begin
+        mul_acc <= mul_acc + mul_a;
+      end
+      mul_a <= {mul_a[30:0], 1'b0};
+      mul_b <= mul_b >> 1;
+    end
+  end
+
+  // starting position numerators per redundancy version
+  function automatic logic [MUL_B_W-1:0] k0_numerator(input logic bg2_sel,
+                                                      input logic [1:0] version);
+    unique case (version)
+      2'd1: return bg2_sel ? MUL_B_W'(13) : MUL_B_W'(17);
+      2'd2: return bg2_sel ? MUL_B_W'(25) : MUL_B_W'(33);
+      2'd3: return bg2_sel ? MUL_B_W'(43) : MUL_B_W'(56);
+      default: return '0;
+    endcase
+  endfunction
+
+  // first checks
+  logic opcode_bad;
+  logic unsupported;
+  logic tbs_bad;
+  logic fields_bad;
+  logic qm_bad;
+
+  always_comb begin
+    opcode_bad = (opcode != OP_DECODE) && (opcode != OP_ENCODE);
+    unsupported = ((opcode == OP_ENCODE) && !ENCODER_PRESENT) || (harq_en && !COMBINER_PRESENT) ||
+        (retry_en && !RETRY_EN);
+    tbs_bad = (tbs == '0) || (tbs[2:0] != '0) ||
+        (tbs > (bg2 ? 32'(TBS_MAX_BG2) : 32'(TBS_MAX_BG1)));
+    qm_bad = !((qm == 4'd1) || (qm == 4'd2) || (qm == 4'd4) || (qm == 4'd6) || (qm == 4'd8));
+    fields_bad = qm_bad || (max_iter == '0) || (g == '0) || (lbrm_en && (tbs_lbrm == '0));
+  end
+
+  // lifting size search, the table is in ascending order so lift_ge is a thermometer code
+  logic [ZC_W-1:0] lift_zc;
+  logic [SET_W-1:0] lift_set;
+  logic [3:0] lift_a;
+  logic [2:0] lift_j;
+
+  always_comb begin
+    lift_zc  = '0;
+    lift_set = '0;
+    lift_a   = '0;
+    lift_j   = '0;
+    for (int i = 0; i < NUM_LIFT; i++) begin
+      lift_zc |= lift_first[i] ? LIFT_ZC[i] : '0;
+      lift_set |= lift_first[i] ? LIFT_SET[i] : '0;
+      lift_a |= lift_first[i] ? LIFT_A[i] : '0;
+      lift_j |= lift_first[i] ? LIFT_J[i] : '0;
+    end
+  end
+
+  // Kb is 22 for BG1, and 10, 9, 8 or 6 for BG2 by the size of B
+  always_ff @(posedge clk) begin
+    if (state == ZC_COMPARE) begin
+      for (int i = 0; i < NUM_LIFT; i++) begin
+        logic [K_W-1:0] threshold;
+        unique case (kb_sel)
+          3'd1: threshold = K_W'(10 * LIFT_ZC[i]);
+          3'd2: threshold = K_W'(9 * LIFT_ZC[i]);
+          3'd3: threshold = K_W'(8 * LIFT_ZC[i]);
+          3'd4: threshold = K_W'(6 * LIFT_ZC[i]);
+          default: threshold = K_W'(22 * LIFT_ZC[i]);
+        endcase
+        lift_ge[i] <= threshold >= k_prime;
+      end
+    end
+    if (state == ZC_PICK) begin
+      lift_first <= lift_ge & ~{lift_ge[NUM_LIFT-2:0], 1'b0};
+    end
+    if (state == ZC_LOAD) begin
+      zc <= lift_zc;
+      set_idx <= lift_set;
+      zc_a <= lift_a;
+      zc_j <= lift_j;
+    end
+  end
+
+  // job sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      div_started <= 1'b0;
+      out_valid <= 1'b0;
+      status <= ST_OK;
+      blocks_known <= 1'b0;
+    end else begin
+      if (out_valid && blk.ready) begin
+        out_valid <= 1'b0;
+      end
+
+      if (div_start_valid && div_start_ready) begin
+        div_started <= 1'b1;
+      end
+      if (div_finish) begin
+        div_started <= 1'b0;
+      end
+
+      unique case (state)
+        IDLE: begin
+          if (job.valid) begin
+            state <= CHECK;
+            status <= ST_OK;
+            blocks_known <= 1'b0;
+          end
+        end
+
+        CHECK: begin
+          if (opcode_bad) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else if (unsupported) begin
+            status <= ST_UNSUPPORTED;
+            state  <= JOB_END;
+          end else if (tbs_bad) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else begin
+            state <= SIZE;
+          end
+        end
+
+        SIZE: state <= SEGMENT;
+
+        SEGMENT: state <= b_over_kcb ? DIV_BLOCKS : BLOCKS_KNOWN;
+
+        DIV_BLOCKS: if (div_finish) state <= BLOCKS_KNOWN;
+
+        BLOCKS_KNOWN: begin
+          blocks_known <= 1'b1;
+          if (field_error) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else begin
+            state <= multi_block ? MUL_CRC : ZC_COMPARE;
+          end
+        end
+
+        MUL_CRC: if (mul_done) state <= ADD_CRC;
+
+        ADD_CRC: state <= DIV_KPRIME;
+
+        DIV_KPRIME: if (div_finish) state <= ZC_COMPARE;
+
+        ZC_COMPARE: state <= ZC_PICK;
+
+        ZC_PICK: state <= ZC_LOAD;
+
+        ZC_LOAD: state <= MUL_K;
+
+        MUL_K: begin
+          if (zc > ZC_W'(LANES)) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else if (mul_done) begin
+            state <= MUL_N;
+          end
+        end
+
+        MUL_N: if (mul_done) state <= lbrm_en ? LBRM_SUM : MUL_K0;
+
+        LBRM_SUM: state <= DIV_NCB;
+
+        DIV_NCB: if (div_finish) state <= NCB_MIN;
+
+        NCB_MIN: state <= MUL_K0;
+
+        MUL_K0: if (mul_done) state <= DIV_K0;
+
+        DIV_K0: if (div_finish) state <= MUL_K0_ZC;
+
+        MUL_K0_ZC: if (mul_done) state <= DIV_SYMBOLS;
+
+        DIV_SYMBOLS: begin
+          if (div_finish) begin
+            if (div_remainder != '0) begin
+              status <= ST_DESC_ERROR;
+              state  <= JOB_END;
+            end else begin
+              state <= DIV_E;
+            end
+          end
+        end
+
+        DIV_E: begin
+          if (div_finish) begin
+            if (div_quotient[DIV_W-1:E_W] != '0) begin
+              status <= ST_DESC_ERROR;
+              state  <= JOB_END;
+            end else begin
+              state <= MUL_SYMBOLS;
+            end
+          end
+        end
+
+        MUL_SYMBOLS: if (mul_done) state <= MUL_E;
+
+        MUL_E: if (mul_done) state <= E_SUM;
+
+        E_SUM: state <= E_CHECK;
+
+        E_CHECK: begin
+          if (((blocks_up != blocks) ? e_hi[31:E_W] : e_lo[31:E_W]) != '0) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else begin
+            state <= EMIT;
+          end
+        end
+
+        EMIT: begin
+          if (out_free) begin
+            if (slot_killed) begin
+              status <= ST_ABORTED;
+              state  <= JOB_END;
+            end else if (block == blocks) begin
+              state <= JOB_END;
+            end else begin
+              out_valid <= 1'b1;
+            end
+          end
+        end
+
+        JOB_END: begin
+          if (out_free) begin
+            out_valid <= 1'b1;
+            state <= IDLE;
+          end
+        end
+
+        default: state <= IDLE;
+      endcase
+
+      // a kill ends the calculation, the job end token then goes out on its own
+      if (slot_killed && (state != IDLE) && (state != EMIT) && (state != JOB_END)) begin
+        status <= ST_ABORTED;
+        state <= JOB_END;
+        div_started <= 1'b0;
+      end
+    end
+  end
+
+  // job fields and register defaults at dispatch
+  always_ff @(posedge clk) begin
+    if (state == IDLE && job.valid) begin
+      slot <= job.slot;
+      opcode <= job.job.desc.opcode;
+      bg2 <= job.job.desc.bg2;
+      rv <= job.job.desc.rv;
+      qm <= job.job.desc.qm;
+      layers <= 3'(job.job.desc.layers_minus1) + 3'd1;
+      early_term_en <= job.job.desc.early_term_en;
+      retry_en <= job.job.desc.retry_en;
+      harq_en <= job.job.desc.harq_en;
+      lbrm_en <= job.job.desc.lbrm_en;
+      tbs <= job.job.desc.tbs;
+      g <= job.job.desc.g;
+      tbs_lbrm <= job.job.desc.tbs_lbrm;
+      max_iter <= job.job.desc.max_iter;
+      if (job.job.desc.offset_override) begin
+        offset <= job.job.desc.offset;
+      end else begin
+        offset <= job.job.desc.bg2 ? offset_bg2 : offset_bg1;
+      end
+      if (job.job.desc.retry_offset_override) begin
+        retry_offset <= job.job.desc.retry_offset;
+      end else begin
+        retry_offset <= job.job.desc.bg2 ? retry_offset_bg2 : retry_offset_bg1;
+      end
+    end
+  end
+
+  // parameter datapath
+  always_ff @(posedge clk) begin
+    unique case (state)
+      CHECK: begin
+        field_error <= fields_bad;
+        unique case (qm)
+          4'd2: qm_layers <= 6'({layers, 1'b0});
+          4'd4: qm_layers <= 6'({layers, 2'b00});
+          4'd6: qm_layers <= 6'({layers, 2'b00}) + 6'({layers, 1'b0});
+          4'd8: qm_layers <= 6'({layers, 3'b000});
+          default: qm_layers <= 6'(layers);
+        endcase
+      end
+
+      SIZE: begin
+        b_size <= TBS_W'(tbs) + ((tbs >= 32'(TB_CRC24_MIN)) ? TBS_W'(24) : TBS_W'(16));
+      end
+
+      SEGMENT: begin
+        multi_block <= b_over_kcb;
+        if (!bg2) begin
+          kb_sel <= 3'd0;
+        end else if (b_size > TBS_W'(640)) begin
+          kb_sel <= 3'd1;
+        end else if (b_size > TBS_W'(560)) begin
+          kb_sel <= 3'd2;
+        end else if (b_size > TBS_W'(192)) begin
+          kb_sel <= 3'd3;
+        end else begin
+          kb_sel <= 3'd4;
+        end
+        blocks  <= BLOCK_W'(1);
+        b_prime <= b_size;
+        k_prime <= K_W'(b_size);
+      end
+
+      DIV_BLOCKS: if (div_finish) blocks <= BLOCK_W'(div_quotient_up);
+
+      MUL_CRC: if (mul_done) b_prime <= b_size + TBS_W'(mul_acc);
+
+      DIV_KPRIME: if (div_finish) k_prime <= div_quotient_up;
+
+      MUL_K: if (mul_done) k <= K_W'(mul_acc);
+
+      MUL_N: begin
+        if (mul_done) begin
+          n   <= N_W'(mul_acc);
+          ncb <= N_W'(mul_acc);
+        end
+      end
+
+      LBRM_SUM: begin
+        logic [DIV_W+1:0] triple;
+        triple = {2'b00, tbs_lbrm} + {1'b0, tbs_lbrm, 1'b0};
+        lbrm_limit <= (triple[DIV_W+1:DIV_W] != '0) ? '1 : triple[DIV_W-1:0];
+      end
+
+      DIV_NCB: if (div_finish) ncb_quotient <= div_quotient;
+
+      NCB_MIN: if (ncb_quotient < DIV_W'(n)) ncb <= N_W'(ncb_quotient);
+
+      MUL_K0: if (mul_done) k0_product <= mul_acc;
+
+      DIV_K0: if (div_finish) k0_quotient <= 8'(div_quotient);
+
+      MUL_K0_ZC: if (mul_done) k0 <= N_W'(mul_acc);
+
+      DIV_SYMBOLS: if (div_finish) symbols <= div_quotient;
+
+      DIV_E: begin
+        if (div_finish) begin
+          symbols_per_block <= div_quotient;
+          blocks_up <= blocks - BLOCK_W'(div_remainder);
+        end
+      end
+
+      MUL_SYMBOLS: if (mul_done) sym_lo <= mul_acc;
+
+      MUL_E: if (mul_done) e_lo <= mul_acc;
+
+      E_SUM: begin
+        sym_hi <= sym_lo + 32'(layers);
+        e_hi <= e_lo + 32'(qm_layers);
+        lo_blocks <= blocks_up;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // block tokens
+  uln_blk_params_t params;
+
+  always_comb begin
+    params = '0;
+    params.bg2 = bg2;
+    params.zc = zc;
+    params.set_idx = set_idx;
+    params.zc_a = zc_a;
+    params.zc_j = zc_j;
+    params.k_prime = k_prime;
+    params.k = k;
+    params.n = n;
+    params.ncb = ncb;
+    params.k0 = k0;
+    params.e = use_hi ? E_W'(e_hi) : E_W'(e_lo);
+    params.qm = qm;
+    params.tb_crc_in_block = (blocks == BLOCK_W'(1));
+    params.tb_crc24 = (tbs >= 32'(TB_CRC24_MIN));
+    params.max_iter = max_iter;
+    params.offset = offset;
+    params.retry_offset = retry_offset;
+    params.early_term_en = early_term_en;
+    params.retry_en = retry_en;
+    params.block = block;
+    params.blocks = blocks;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block   <= '0;
+      lo_left <= '0;
+      use_hi  <= 1'b0;
+      llr_sum <= '0;
+      csi_sum <= '0;
+    end else if (state == E_CHECK) begin
+      block   <= '0;
+      lo_left <= lo_blocks;
+      use_hi  <= (lo_blocks == '0);
+      llr_sum <= '0;
+      csi_sum <= '0;
+    end else if (state == EMIT && out_free && !slot_killed && (block != blocks)) begin
+      block   <= block + 1'b1;
+      lo_left <= lo_left - 1'b1;
+      if (lo_left == BLOCK_W'(1)) begin
+        use_hi <= 1'b1;
+      end
+      llr_sum <= llr_sum + (use_hi ? e_hi : e_lo);
+      csi_sum <= csi_sum + (use_hi ? sym_hi : sym_lo);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == EMIT && out_free && !slot_killed && (block != blocks)) begin
+      out_kind <= TOK_BLOCK;
+      out_slot <= slot;
+      out_params <= params;
+      out_llr_offset <= llr_sum;
+      out_csi_offset <= csi_sum;
+      out_end_status <= ST_OK;
+    end else if (state == JOB_END && out_free) begin
+      out_kind <= TOK_JOB_END;
+      out_slot <= slot;
+      out_params <= '0;
+      out_params.blocks <= blocks_known ? blocks : '0;
+      out_llr_offset <= '0;
+      out_csi_offset <= '0;
+      out_end_status <= status;
+    end
+  end
+
+  // harq_stride is only needed for the stride check of combining jobs, which are refused,
+  // and the ring position of a job matters only to the completion
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{harq_stride, job.job.queue_id, job.job.ring_index, job.job.seq};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
