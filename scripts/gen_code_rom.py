@@ -1,9 +1,14 @@
 #!/usr/bin/env python3
-"""Generate the decoder code table and schedule from the py3gpp base graphs."""
+"""Generate the decoder code table and the layer schedule from the py3gpp base graphs.
+
+The layer, read and write orders are chosen with a cycle model of the decoder
+core pipeline, and the predicted cycles for a full BG1 block are printed.
+"""
 
 import argparse
 import importlib
 import pathlib
+import random
 import sys
 
 import numpy as np
@@ -11,12 +16,29 @@ import numpy as np
 COMMAND = "python3 scripts/gen_code_rom.py (make code-rom)"
 NUM_SETS = 8
 INFO_COLS = {1: 22, 2: 10}
+CORE_LAYERS = 4
+SEED = 1
+LAYER_MOVES = 2500
+COLUMN_MOVES = 5000
+
+# pipeline of uln_dec_core, in cycles
+Q_SLOTS = 32
+RESULT_QUEUE_DEPTH = 4
+DRAIN_AFTER_LAST_READ = 2  # drain may start its first write position this many cycles after the last read
+DRAIN_TO_WRITE = 5  # write position leaves the drain sequencer, APP and sign write this many cycles later
+SLOT_FREE_DELAY = 3  # Q slot read by the drain is allocated again this many cycles after the sequencer
+CREDIT_DELAY = 4  # result queue entry taken by the drain is reused this many cycles after the sequencer
+RESULT_SKEW = 3  # drain start this many cycles after the last read would catch the result in flight
+
+# fixed block overhead: start handshake to the first read (setup, layer walk and the read
+# pipeline), and last write to the result (flush, unload of one column per cycle, crc, verdict)
+START_TO_FIRST_READ = 22
+LAST_WRITE_TO_RESULT = 17
 
 
 def load_code():
     encode = importlib.import_module("py3gpp.nrLDPCEncode")
     dlsch = importlib.import_module("py3gpp.nrDLSCHInfo")
-    zarray = dlsch.getZarray()
     graphs = {}
     for bg in (1, 2):
         mats = [np.asarray(encode._load_basegraph(i_ls, bg)) for i_ls in range(NUM_SETS)]
@@ -30,7 +52,7 @@ def load_code():
             layers.append(edges)
         graphs[bg] = {"rows": rows, "cols": cols, "layers": layers}
     lifts = []
-    for set_idx, sizes in enumerate(zarray):
+    for set_idx, sizes in enumerate(dlsch.getZarray()):
         a = sizes[0]
         for zc in sizes:
             j = (zc // a).bit_length() - 1
@@ -40,66 +62,212 @@ def load_code():
     return graphs, lifts
 
 
-def natural_schedule(graph):
+def check_code(graphs, lifts):
+    assert len(lifts) == 51
+    for bg, graph in graphs.items():
+        core = {e[0] for layer in graph["layers"][:CORE_LAYERS] for e in layer}
+        # the unload reads information columns from the APP memory only
+        assert all(c in core for c in range(INFO_COLS[bg]))
+        for layer in graph["layers"]:
+            assert 3 <= len(layer) <= 19
+            for _, shifts in layer:
+                assert all(0 <= v < 512 for v in shifts)
+
+
+def simulate(order, read, write, sweeps, slots=Q_SLOTS, depth=RESULT_QUEUE_DEPTH):
+    """Cycle of the last APP write when the first column is read in cycle 0.
+
+    Reads issue one per cycle in layer order and each layer's read order. A read
+    of a column whose write is pending waits for that write and is forwarded in
+    the cycle of the write. Each read takes a Q slot, and each layer takes a
+    result queue entry at its first read. The drain takes layers in order and
+    writes one column per cycle in the write order.
+    """
+    cycle = -1
+    allocated = 0
+    slot_free = []
+    drain_start = []
+    write_cycle = {}
+    drain_end = -(1 << 30)
+    for _ in range(sweeps):
+        for layer in order:
+            for position, col in enumerate(read[layer]):
+                t = cycle + 1
+                t = max(t, write_cycle.get(col, t))
+                if allocated >= slots:
+                    t = max(t, slot_free[allocated - slots])
+                if position == 0 and len(drain_start) >= depth:
+                    t = max(t, drain_start[len(drain_start) - depth] + CREDIT_DELAY)
+                cycle = t
+                allocated += 1
+                write_cycle[col] = 1 << 30
+            start = max(cycle + DRAIN_AFTER_LAST_READ, drain_end)
+            if start == cycle + RESULT_SKEW:
+                start += 1
+            drain_start.append(start)
+            for position, col in enumerate(write[layer]):
+                write_cycle[col] = start + position + DRAIN_TO_WRITE
+                slot_free.append(start + position + SLOT_FREE_DELAY)
+            drain_end = start + len(write[layer])
+    return drain_end - 1 + DRAIN_TO_WRITE
+
+
+def block_cycles(schedule, sweeps, info_cols):
+    order, read, write = schedule
+    return START_TO_FIRST_READ + simulate(order, read, write, sweeps) + LAST_WRITE_TO_RESULT + info_cols
+
+
+def fix_write(read, write):
+    # a column must reach the Q buffer before the drain reads it back
+    degree = len(read)
+    position = {c: i for i, c in enumerate(read)}
+    rest = list(write)
+    out = []
+    for p in range(degree):
+        for c in rest:
+            if degree - 1 - position[c] + p >= 2:
+                rest.remove(c)
+                out.append(c)
+                break
+    return out
+
+
+def write_ok(read, write):
+    degree = len(read)
+    position = {c: i for i, c in enumerate(read)}
+    return all(degree - 1 - position[c] + p >= 2 for p, c in enumerate(write))
+
+
+def column_orders(cols, order):
+    sets = [set(c) for c in cols]
+    count = len(order)
+    write = {layer: list(cols[layer]) for layer in order}
+    read = {}
+    for _ in range(2):
+        # columns written by the previous layer are read last, in its write order
+        for i, layer in enumerate(order):
+            prev = order[i - 1]
+            following = order[(i + 1) % count]
+            shared = [c for c in write[prev] if c in sets[layer]]
+            own = sorted((c for c in cols[layer] if c not in sets[prev]),
+                         key=lambda c: (c not in sets[following], c))
+            read[layer] = own + shared
+        # columns the next layer reads are written first
+        for i, layer in enumerate(order):
+            following = order[(i + 1) % count]
+            first = [c for c in read[layer] if c in sets[following]]
+            rest = [c for c in read[layer] if c not in sets[following]]
+            write[layer] = fix_write(read[layer], first + rest)
+    return [read[layer] for layer in range(len(cols))], [write[layer] for layer in range(len(cols))]
+
+
+def search_schedule(graph, sweeps):
+    cols = [[e[0] for e in layer] for layer in graph["layers"]]
     rows = graph["rows"]
+    rng = random.Random(SEED)
     order = list(range(rows))
-    read = [[e[0] for e in graph["layers"][l]] for l in range(rows)]
-    write = [list(r) for r in read]
+    read, write = column_orders(cols, order)
+    best = simulate(order, read, write, sweeps)
+    for _ in range(LAYER_MOVES):
+        a, b = rng.randrange(rows), rng.randrange(rows)
+        if a == b:
+            continue
+        trial = list(order)
+        trial[a], trial[b] = trial[b], trial[a]
+        trial_read, trial_write = column_orders(cols, trial)
+        cycles = simulate(trial, trial_read, trial_write, sweeps)
+        if cycles <= best:
+            best, order, read, write = cycles, trial, trial_read, trial_write
+    for _ in range(COLUMN_MOVES):
+        layer = rng.randrange(rows)
+        target = read if rng.randrange(2) == 0 else write
+        a, b = rng.randrange(len(cols[layer])), rng.randrange(len(cols[layer]))
+        if a == b:
+            continue
+        saved = target[layer]
+        trial = list(saved)
+        trial[a], trial[b] = trial[b], trial[a]
+        target[layer] = trial
+        if write_ok(read[layer], write[layer]):
+            cycles = simulate(order, read, write, sweeps)
+            if cycles <= best:
+                best = cycles
+                continue
+        target[layer] = saved
     return order, read, write
 
 
-def sv_array(values, per_line=16, fmt="{}"):
-    items = [fmt.format(v) for v in values]
-    lines = []
-    for i in range(0, len(items), per_line):
-        lines.append("      " + ", ".join(items[i:i + per_line]))
-    return "'{\n" + ",\n".join(lines) + "\n  }"
+def natural_schedule(graph):
+    cols = [[e[0] for e in layer] for layer in graph["layers"]]
+    order = list(range(graph["rows"]))
+    return order, cols, [fix_write(c, c) for c in cols]
 
 
-def write_package(path, graphs, lifts, schedules):
-    out = []
-    out.append(f"// generated by {COMMAND}, do not edit")
-    out.append("package uln_code_rom_pkg;")
-    out.append("")
-    out.append("  // lifting sizes in ascending order")
-    out.append(f"  localparam int unsigned NUM_LIFT = {len(lifts)};")
-    out.append(f"  localparam logic [8:0] LIFT_ZC [NUM_LIFT] = {sv_array([l[0] for l in lifts])};")
-    out.append(f"  localparam logic [2:0] LIFT_SET [NUM_LIFT] = {sv_array([l[1] for l in lifts])};")
-    out.append(f"  localparam logic [3:0] LIFT_A [NUM_LIFT] = {sv_array([l[2] for l in lifts])};")
-    out.append(f"  localparam logic [2:0] LIFT_J [NUM_LIFT] = {sv_array([l[3] for l in lifts])};")
-    out.append("")
+def sv_array(values, per_line=16):
+    items = [str(v) for v in values]
+    lines = [", ".join(items[i:i + per_line]) for i in range(0, len(items), per_line)]
+    return "'{\n      " + ",\n      ".join(lines) + "\n  }"
+
+
+def write_package(path, graphs, lifts, schedules, predicted):
+    out = [f"// generated by {COMMAND}, do not edit",
+           "package uln_code_rom_pkg;",
+           "",
+           "  // not every build reads every table",
+           "  /* verilator lint_off UNUSEDPARAM */",
+           "",
+           "  // lifting sizes in ascending order, Zc = a * 2^j",
+           f"  localparam int unsigned NUM_LIFT = {len(lifts)};",
+           f"  localparam logic [8:0] LIFT_ZC [NUM_LIFT] = {sv_array([l[0] for l in lifts])};",
+           f"  localparam logic [2:0] LIFT_SET [NUM_LIFT] = {sv_array([l[1] for l in lifts])};",
+           f"  localparam logic [3:0] LIFT_A [NUM_LIFT] = {sv_array([l[2] for l in lifts])};",
+           f"  localparam logic [2:0] LIFT_J [NUM_LIFT] = {sv_array([l[3] for l in lifts])};",
+           "",
+           "  // pipeline sizes the schedule was chosen for",
+           f"  localparam int unsigned SCHED_Q_SLOTS = {Q_SLOTS};",
+           f"  localparam int unsigned SCHED_RESULT_DEPTH = {RESULT_QUEUE_DEPTH};",
+           f"  localparam int unsigned PREDICTED_BG1_CYCLES = {predicted};",
+           ""]
     for bg in (1, 2):
         graph = graphs[bg]
         order, read, write = schedules[bg]
-        prefix = f"BG{bg}"
-        degrees = [len(l) for l in graph["layers"]]
+        name = f"BG{bg}"
+        layers = graph["layers"]
+        degrees = [len(layer) for layer in layers]
         bases = [sum(degrees[:l]) for l in range(graph["rows"])]
-        edge_cols = [e[0] for l in graph["layers"] for e in l]
-        rank = [{e[0]: i for i, e in enumerate(l)} for l in graph["layers"]]
-        read_rank = [rank[l][c] for l in range(graph["rows"]) for c in read[l]]
-        write_rank = [rank[l][c] for l in range(graph["rows"]) for c in write[l]]
-        out.append(f"  // base graph {bg}")
-        out.append(f"  localparam int unsigned {prefix}_LAYERS = {graph['rows']};")
-        out.append(f"  localparam int unsigned {prefix}_EDGES = {len(edge_cols)};")
-        out.append(f"  localparam logic [5:0] {prefix}_ORDER [{prefix}_LAYERS] = {sv_array(order)};")
-        out.append(f"  localparam logic [4:0] {prefix}_DEGREE [{prefix}_LAYERS] = {sv_array(degrees)};")
-        out.append(f"  localparam logic [8:0] {prefix}_EDGE_BASE [{prefix}_LAYERS] = {sv_array(bases)};")
-        out.append(f"  localparam logic [6:0] {prefix}_EDGE_COL [{prefix}_EDGES] = {sv_array(edge_cols)};")
-        out.append(f"  localparam logic [4:0] {prefix}_READ_RANK [{prefix}_EDGES] = {sv_array(read_rank)};")
-        out.append(f"  localparam logic [4:0] {prefix}_WRITE_RANK [{prefix}_EDGES] = {sv_array(write_rank)};")
-        shifts = []
-        for l in graph["layers"]:
-            for e in l:
-                shifts.append("'{" + ", ".join(str(v) for v in e[1]) + "}")
-        lines = ",\n".join("      " + ", ".join(shifts[i:i + 4]) for i in range(0, len(shifts), 4))
-        out.append(f"  localparam logic [8:0] {prefix}_EDGE_SHIFT [{prefix}_EDGES][8] = '{{\n{lines}\n  }};")
-        out.append("")
-    out.append("endpackage")
+        edge_of = [{e[0]: bases[l] + i for i, e in enumerate(layer)} for l, layer in enumerate(layers)]
+        read_edge = [edge_of[l][c] for l in range(graph["rows"]) for c in read[l]]
+        write_edge = [edge_of[l][c] for l in range(graph["rows"]) for c in write[l]]
+        write_index = [0] * len(write_edge)
+        for index, edge in enumerate(write_edge):
+            write_index[edge] = index
+        out += [f"  // base graph {bg}, edges numbered by layer and ascending column",
+                f"  localparam int unsigned {name}_LAYERS = {graph['rows']};",
+                f"  localparam int unsigned {name}_EDGES = {sum(degrees)};",
+                f"  localparam logic [5:0] {name}_ORDER [{name}_LAYERS] = {sv_array(order)};",
+                f"  localparam logic [4:0] {name}_ORDER_DEGREE [{name}_LAYERS] = "
+                f"{sv_array([degrees[l] for l in order])};",
+                f"  localparam logic [8:0] {name}_ORDER_BASE [{name}_LAYERS] = "
+                f"{sv_array([bases[l] for l in order])};",
+                f"  localparam logic [4:0] {name}_DEGREE [{name}_LAYERS] = {sv_array(degrees)};",
+                f"  localparam logic [8:0] {name}_EDGE_BASE [{name}_LAYERS] = {sv_array(bases)};",
+                f"  localparam logic [6:0] {name}_EDGE_COL [{name}_EDGES] = "
+                f"{sv_array([e[0] for layer in layers for e in layer])};",
+                f"  localparam logic [4:0] {name}_EDGE_RANK [{name}_EDGES] = "
+                f"{sv_array([i for layer in layers for i in range(len(layer))])};",
+                f"  localparam logic [8:0] {name}_READ_EDGE [{name}_EDGES] = {sv_array(read_edge)};",
+                f"  localparam logic [8:0] {name}_WRITE_EDGE [{name}_EDGES] = {sv_array(write_edge)};",
+                f"  localparam logic [8:0] {name}_EDGE_WRITE_INDEX [{name}_EDGES] = {sv_array(write_index)};"]
+        shifts = ["'{" + ", ".join(str(v) for v in e[1]) + "}" for layer in layers for e in layer]
+        rows = ",\n      ".join(", ".join(shifts[i:i + 4]) for i in range(0, len(shifts), 4))
+        out += [f"  localparam logic [8:0] {name}_EDGE_SHIFT [{name}_EDGES][8] = '{{\n      {rows}\n  }};", ""]
+    out += ["  /* verilator lint_on UNUSEDPARAM */", "", "endpackage"]
     path.write_text("\n".join(out) + "\n")
 
 
-def write_schedule(path, graphs, schedules):
-    out = [f"# generated by {COMMAND}, do not edit"]
+def write_schedule(path, graphs, schedules, predicted):
+    out = [f"# generated by {COMMAND}, do not edit",
+           f"# predicted cycles, BG1 Zc 384, 46 layers, 8 iterations, early termination off: {predicted}"]
     for bg in (1, 2):
         order, read, write = schedules[bg]
         out.append(f"bg {bg} layers " + " ".join(str(l) for l in order))
@@ -112,12 +280,28 @@ def write_schedule(path, graphs, schedules):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out-dir", default="rtl/core")
+    parser.add_argument("--natural", action="store_true", help="natural orders, no search")
     args = parser.parse_args()
     graphs, lifts = load_code()
-    schedules = {bg: natural_schedule(graphs[bg]) for bg in (1, 2)}
+    check_code(graphs, lifts)
+    schedules = {}
+    for bg in (1, 2):
+        if args.natural:
+            schedules[bg] = natural_schedule(graphs[bg])
+        else:
+            schedules[bg] = search_schedule(graphs[bg], 8)
+    natural = block_cycles(natural_schedule(graphs[1]), 8, INFO_COLS[1])
+    predicted = block_cycles(schedules[1], 8, INFO_COLS[1])
+    for depth in (2, 3, 4, 6):
+        order, read, write = schedules[1]
+        print(f"result queue depth {depth}: schedule {simulate(order, read, write, 8, depth=depth)} cycles")
+    print(f"BG1 Zc 384, 46 layers, 8 iterations, early termination off: natural orders {natural} cycles, "
+          f"generated orders {predicted} cycles per block")
+    order, read, write = schedules[2]
+    print(f"BG2, 42 layers, 8 iterations: {block_cycles(schedules[2], 8, INFO_COLS[2])} cycles per block")
     out_dir = pathlib.Path(args.out_dir)
-    write_package(out_dir / "uln_code_rom_pkg.sv", graphs, lifts, schedules)
-    write_schedule(out_dir / "uln_code_schedule.txt", graphs, schedules)
+    write_package(out_dir / "uln_code_rom_pkg.sv", graphs, lifts, schedules, predicted)
+    write_schedule(out_dir / "uln_code_schedule.txt", graphs, schedules, predicted)
     return 0
 
 

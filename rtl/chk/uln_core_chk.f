@@ -1,0 +1,2 @@
+rtl/chk/uln_core_chk.sv
+rtl/chk/uln_core_bind.sv

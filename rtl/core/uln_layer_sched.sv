@@ -1,0 +1,348 @@
+module uln_layer_sched
+  import uln_pkg::*;
+  import uln_core_pkg::*;
+  import uln_code_rom_pkg::*;
+#(
+    parameter int unsigned LANES = 384,
+    parameter int unsigned FIFO_DEPTH = 20
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic flush,
+    input logic bg2,
+    input logic [SET_W-1:0] set_idx,
+    input logic [ZC_W-1:0] zc,
+    input logic [3:0] zc_a,
+    input logic [2:0] zc_j,
+    input logic [K_W-1:0] k_prime,
+    input logic [K_W-1:0] k,
+    input logic [LAYER_W-1:0] last_layer,
+    input logic [ITER_W-1:0] max_iter,
+    input logic [MAX_COLS-1:0] written,
+    output logic out_valid,
+    output read_entry_t out_entry,
+    input logic out_ready
+);
+
+  localparam int unsigned MOD_STEPS = 8;
+  localparam int unsigned STAGES = MOD_STEPS + 6;
+  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned DIV_W = 12;
+  localparam int unsigned POS_W = 16;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_FIND,
+    WALK_LOAD,
+    WALK_RUN
+  } walk_state_e;
+
+  typedef struct packed {
+    read_entry_t entry;
+    logic [READ_INDEX_W-1:0] index;
+    logic [8:0] raw;
+    logic [DIV_W-1:0] rest;
+    logic [6:0] low;
+    logic [10:0] part_lo;
+    logic [10:0] part_hi;
+    logic [POS_W-1:0] col_pos;
+    logic signed [POS_W:0] fill_lo;
+    logic signed [POS_W:0] fill_hi;
+    logic signed [ZC_W:0] diff;
+  } stage_t;
+
+  walk_state_e state;
+  logic [MAX_ROWS-1:0] active;
+  logic from_start;
+  logic [LAYER_W-1:0] pos;
+  logic [LAYER_W-1:0] next_pos;
+  logic next_wrap;
+  logic next_fresh;
+  logic [LAYER_W-1:0] found_pos;
+  logic found_wrap;
+  logic [LAYER_W-1:0] layer;
+  logic [RANK_W-1:0] degree;
+  logic [READ_INDEX_W-1:0] index;
+  logic [RANK_W-1:0] read_pos;
+  logic [ITER_W-1:0] sweep;
+  logic [COUNT_W-1:0] outstanding;
+  logic emit;
+  logic advance;
+  logic final_layer;
+  logic fifo_pop;
+  logic [MAX_COLS-1:0] seen;
+  logic [ZC_W-1:0] rotation[MAX_COLS];
+  stage_t stage[STAGES];
+  logic [STAGES-1:0] stage_valid;
+  logic [MAX_ROWS-1:0] active_next;
+
+  // active order positions
+  always_comb begin
+    for (int p = 0; p < MAX_ROWS; p++) begin
+      if (bg2) begin
+        active_next[p] = (p < BG2_ROWS) && (BG2_ORDER[p] <= last_layer);
+      end else begin
+        active_next[p] = (BG1_ORDER[p] <= last_layer);
+      end
+    end
+  end
+
+  // next active position after pos, or the first one of the next sweep
+  always_comb begin
+    logic [MAX_ROWS-1:0] above;
+    logic hit;
+    found_pos = '0;
+    found_wrap = 1'b1;
+    hit = 1'b0;
+    for (int p = 0; p < MAX_ROWS; p++) begin
+      above[p] = from_start || (p > int'(pos));
+    end
+    for (int p = MAX_ROWS - 1; p >= 0; p--) begin
+      if (active[p] && above[p]) begin
+        found_pos = LAYER_W'(p);
+        hit = 1'b1;
+      end
+    end
+    if (hit) begin
+      found_wrap = from_start;
+    end else begin
+      for (int p = MAX_ROWS - 1; p >= 0; p--) begin
+        if (active[p]) begin
+          found_pos = LAYER_W'(p);
+        end
+      end
+    end
+  end
+
+  assign final_layer = next_wrap && (sweep == max_iter);
+  assign emit = (state == WALK_RUN) && (outstanding < COUNT_W'(FIFO_DEPTH))
+      && !(read_pos == degree - 1'b1 && !next_fresh);
+  assign advance = emit && (read_pos == degree - 1'b1);
+
+  // layer walk
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= WALK_IDLE;
+      active <= '0;
+      from_start <= 1'b0;
+      pos <= '0;
+      next_pos <= '0;
+      next_wrap <= 1'b0;
+      next_fresh <= 1'b0;
+      layer <= '0;
+      degree <= '0;
+      index <= '0;
+      read_pos <= '0;
+      sweep <= '0;
+    end else begin
+      next_pos   <= found_pos;
+      next_wrap  <= found_wrap;
+      next_fresh <= !(state == WALK_LOAD || advance || start);
+      case (state)
+        WALK_IDLE: begin
+          if (start) begin
+            active <= active_next;
+            from_start <= 1'b1;
+            sweep <= ITER_W'(1);
+            state <= WALK_FIND;
+          end
+        end
+        WALK_FIND: begin
+          state <= WALK_LOAD;
+        end
+        WALK_LOAD: begin
+          from_start <= 1'b0;
+          pos <= next_pos;
+          layer <= rom_order(bg2, next_pos);
+          degree <= rom_order_degree(bg2, next_pos);
+          index <= READ_INDEX_W'(rom_order_base(bg2, next_pos));
+          read_pos <= '0;
+          state <= WALK_RUN;
+        end
+        default: begin
+          if (emit) begin
+            read_pos <= read_pos + 1'b1;
+            index <= index + 1'b1;
+          end
+          if (advance) begin
+            if (final_layer) begin
+              state <= WALK_IDLE;
+            end else begin
+              pos <= next_pos;
+              layer <= rom_order(bg2, next_pos);
+              degree <= rom_order_degree(bg2, next_pos);
+              index <= READ_INDEX_W'(rom_order_base(bg2, next_pos));
+              read_pos <= '0;
+              sweep <= sweep + ITER_W'(next_wrap);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // entries in the pipeline and the fifo
+  assign fifo_pop = out_valid && out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      outstanding <= '0;
+    end else if (emit && !fifo_pop) begin
+      outstanding <= outstanding + 1'b1;
+    end else if (fifo_pop && !emit) begin
+      outstanding <= outstanding - 1'b1;
+    end
+  end
+
+  // pipeline valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[STAGES-2:0], emit};
+    end
+  end
+
+  // walk output
+  always_ff @(posedge clk) begin
+    stage[0].entry <= '0;
+    stage[0].entry.layer <= layer;
+    stage[0].entry.first_sweep <= (sweep == ITER_W'(1));
+    stage[0].entry.first <= (read_pos == '0);
+    stage[0].entry.last <= (read_pos == degree - 1'b1);
+    stage[0].entry.attempt_last <= (read_pos == degree - 1'b1) && final_layer;
+    stage[0].entry.sweep <= sweep;
+    stage[0].index <= index;
+  end
+
+  // read edge, then its column, rank and raw shift
+  always_ff @(posedge clk) begin
+    stage[1] <= stage[0];
+    stage[1].entry.edge_id <= rom_read_edge(bg2, stage[0].index);
+  end
+
+  always_ff @(posedge clk) begin
+    stage[2] <= stage[1];
+    stage[2].entry.col <= rom_edge_col(bg2, stage[1].entry.edge_id);
+    stage[2].entry.rank <= rom_edge_rank(bg2, stage[1].entry.edge_id);
+    stage[2].entry.write_index <= rom_edge_write_index(bg2, stage[1].entry.edge_id);
+    stage[2].raw <= rom_edge_shift(bg2, stage[1].entry.edge_id, set_idx);
+  end
+
+  // split the raw shift at bit j and start the column position product
+  always_ff @(posedge clk) begin
+    logic [10:0] col_wide;
+    col_wide = 11'(stage[2].entry.col);
+    stage[3] <= stage[2];
+    stage[3].rest <= DIV_W'(stage[2].raw >> zc_j);
+    stage[3].low <= 7'(stage[2].raw & ((9'd1 << zc_j) - 1'b1));
+    stage[3].part_lo <= (zc_a[0] ? col_wide : '0) + (zc_a[1] ? col_wide << 1 : '0);
+    stage[3].part_hi <= (zc_a[2] ? col_wide << 2 : '0) + (zc_a[3] ? col_wide << 3 : '0);
+    stage[3].entry.written <= written[stage[2].entry.col];
+  end
+
+  // raw shift modulo a by restoring subtraction, one multiple of a per stage
+  for (genvar step = 0; step < MOD_STEPS; step++) begin : g_mod
+    localparam int unsigned SHIFT_AMOUNT = MOD_STEPS - 1 - step;
+    always_ff @(posedge clk) begin
+      logic [DIV_W-1:0] multiple;
+      multiple = DIV_W'(zc_a) << SHIFT_AMOUNT;
+      stage[4+step] <= stage[3+step];
+      if (stage[3+step].rest >= multiple) begin
+        stage[4+step].rest <= stage[3+step].rest - multiple;
+      end
+      if (step == 0) begin
+        stage[4+step].col_pos <= POS_W'(stage[3+step].part_lo + stage[3+step].part_hi);
+      end
+      if (step == 1) begin
+        stage[4+step].fill_lo <= $signed(
+            {3'b000, k_prime}
+        ) - $signed(
+            {1'b0, stage[3+step].col_pos << zc_j}
+        );
+        stage[4+step].fill_hi <= $signed(
+            {3'b000, k}
+        ) - $signed(
+            {1'b0, stage[3+step].col_pos << zc_j}
+        );
+      end
+      if (step == 2) begin
+        stage[4+step].entry.fill_lo <= sat_lanes(stage[3+step].fill_lo);
+        stage[4+step].entry.fill_hi <= sat_lanes(stage[3+step].fill_hi);
+      end
+    end
+  end
+
+  // reduced shift, then the difference to the rotation the column is stored with
+  always_ff @(posedge clk) begin
+    stage[MOD_STEPS+4] <= stage[MOD_STEPS+3];
+    stage[MOD_STEPS+4].entry.shift <= ZC_W'((stage[MOD_STEPS+3].rest << zc_j)
+                                          | DIV_W'(stage[MOD_STEPS+3].low));
+  end
+
+  always_ff @(posedge clk) begin
+    logic [COL_W-1:0] col;
+    col = stage[MOD_STEPS+4].entry.col;
+    stage[MOD_STEPS+5] <= stage[MOD_STEPS+4];
+    stage[MOD_STEPS+5].entry.use_app <= seen[col];
+    stage[MOD_STEPS+5].diff <= $signed(
+        {1'b0, stage[MOD_STEPS+4].entry.shift}
+    ) - $signed(
+        {1'b0, seen[col] ? rotation[col] : ZC_W'(0)}
+    );
+  end
+
+  // rotation the column will carry once this entry's layer writes it
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      seen <= '0;
+    end else if (stage_valid[MOD_STEPS+4]) begin
+      seen[stage[MOD_STEPS+4].entry.col] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[MOD_STEPS+4]) begin
+      rotation[stage[MOD_STEPS+4].entry.col] <= stage[MOD_STEPS+4].entry.shift;
+    end
+  end
+
+  // wrap the difference into 0..zc-1 and queue the entry
+  read_entry_t fifo_in;
+
+  always_comb begin
+    fifo_in = stage[STAGES-1].entry;
+    fifo_in.rotate = (stage[STAGES-1].diff < 0) ?
+        ZC_W'(stage[STAGES-1].diff + $signed({1'b0, zc})) : ZC_W'(stage[STAGES-1].diff);
+  end
+
+  // the credit count bounds the fifo, so its level and push ready are not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  uln_fifo #(
+      .WIDTH($bits(read_entry_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n && !flush),
+      .push_valid(stage_valid[STAGES-1]),
+      .push_ready(),
+      .push_data(fifo_in),
+      .pop_valid(out_valid),
+      .pop_ready(out_ready),
+      .pop_data(out_entry),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  function automatic logic [LANE_W-1:0] sat_lanes(input logic signed [POS_W:0] value);
+    if (value <= 0) begin
+      return '0;
+    end
+    if (value >= $signed((POS_W + 1)'(LANES))) begin
+      return LANE_W'(LANES);
+    end
+    return LANE_W'(value);
+  endfunction
+
+endmodule
