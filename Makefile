@@ -47,14 +47,14 @@ PARAMS_default :=
 PARAMS_no_encoder := ENCODER_EN=0
 PARAMS_no_harq := HARQ_EN=0
 PARAMS_no_retry := RETRY_EN=0
-RTL_FILES = $(shell $(PYTHON) scripts/flist.py rtl/uln.f)
+RTL_FILES = $(shell $(PYTHON) scripts/flist.py rtl/uln_top.f)
 
 .PHONY: lint $(addprefix lint-,$(BUILDS))
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt -f rtl/uln.f --top-module uln_top $(addprefix -G,$(PARAMS_$*))
-	$(SLANG) -q -f rtl/uln.f --top uln_top $(addprefix -G,$(PARAMS_$*))
+	$(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f --top-module uln_top $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -q -f rtl/uln_top.f --top uln_top $(addprefix -G,$(PARAMS_$*))
 
 # yosys reads the default build and refuses latches, loops, undriven and multiply driven nets
 .PHONY: elab

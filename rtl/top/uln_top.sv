@@ -104,4 +104,249 @@ module uln_top
     output logic irq
 );
 
+  localparam int unsigned NUM_CORES = 1;
+  localparam int unsigned DATA_RD_CLIENTS = 3;
+  localparam int unsigned DATA_WR_CLIENTS = 4;
+
+  // data master clients: reads fetch, llr, csi; writes payload, coded bits, reports, completions
+  localparam int unsigned RD_FETCH = 0;
+  localparam int unsigned RD_LLR = 1;
+  localparam int unsigned RD_CSI = 2;
+  localparam int unsigned WR_PAYLOAD = 0;
+  localparam int unsigned WR_CODED = 1;
+  localparam int unsigned WR_REPORT = 2;
+  localparam int unsigned WR_COMPLETION = 3;
+
+  uln_dma_rd_if data_rd[DATA_RD_CLIENTS] ();
+  uln_dma_wr_if data_wr[DATA_WR_CLIENTS] ();
+  uln_job_if dispatch ();
+  uln_job_done_if job_done ();
+  uln_blk_if blk ();
+  uln_fill_if fill ();
+  uln_cb_if #(.LANES(LANES)) cb ();
+  uln_chan_fill_if #(.LANES(LANES)) bank ();
+  uln_core_if #(.LANES(LANES)) core[NUM_CORES] ();
+
+  uln_job_t slot_job[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] kill;
+  logic [MAX_JOB_SLOTS-1:0] data_slot_error;
+  logic [MAX_JOB_SLOTS-1:0] data_slot_busy;
+  logic data_idle;
+  logic [OFFSET_W-1:0] offset_bg1;
+  logic [OFFSET_W-1:0] retry_offset_bg1;
+  logic [OFFSET_W-1:0] offset_bg2;
+  logic [OFFSET_W-1:0] retry_offset_bg2;
+  logic [AXI_ADDR_W-1:0] harq_base;
+  logic [31:0] harq_stride;
+
+  // job front end
+  uln_job_fe #(
+      .JOB_SLOTS(JOB_SLOTS),
+      .LANES(LANES),
+      .ENCODER_EN(1'b0),
+      .HARQ_EN(1'b0),
+      .RETRY_EN(RETRY_EN),
+      .NUM_CORES(NUM_CORES)
+  ) u_fe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .fetch_rd(data_rd[RD_FETCH]),
+      .cpl_wr(data_wr[WR_COMPLETION]),
+      .dispatch(dispatch),
+      .done(job_done),
+      .slot_job(slot_job),
+      .kill(kill),
+      .slot_bus_error(data_slot_error),
+      .slot_busy(data_slot_busy),
+      .axi_idle(data_idle),
+      .offset_bg1(offset_bg1),
+      .retry_offset_bg1(retry_offset_bg1),
+      .offset_bg2(offset_bg2),
+      .retry_offset_bg2(retry_offset_bg2),
+      .harq_base(harq_base),
+      .harq_stride(harq_stride),
+      .irq(irq)
+  );
+
+  // data master; descriptor fetches and completion records are neither counted nor killed per slot
+  uln_dma_master #(
+      .NUM_RD(DATA_RD_CLIENTS),
+      .NUM_WR(DATA_WR_CLIENTS),
+      .RD_ID_BASE(0),
+      .WR_ID_BASE(4),
+      .RD_BUSY_MASK(3'b110),
+      .WR_BUSY_MASK(4'b0111),
+      .RD_KILL_MASK(3'b110),
+      .WR_KILL_MASK(4'b0111),
+      .RD_BUF_BEATS({32'd192, 32'd320, 32'd64})
+  ) u_dma_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd(data_rd),
+      .wr(data_wr),
+      .m_axi_awid(m_axi_data_awid),
+      .m_axi_awaddr(m_axi_data_awaddr),
+      .m_axi_awlen(m_axi_data_awlen),
+      .m_axi_awsize(m_axi_data_awsize),
+      .m_axi_awburst(m_axi_data_awburst),
+      .m_axi_awcache(m_axi_data_awcache),
+      .m_axi_awprot(m_axi_data_awprot),
+      .m_axi_awvalid(m_axi_data_awvalid),
+      .m_axi_awready(m_axi_data_awready),
+      .m_axi_wdata(m_axi_data_wdata),
+      .m_axi_wstrb(m_axi_data_wstrb),
+      .m_axi_wlast(m_axi_data_wlast),
+      .m_axi_wvalid(m_axi_data_wvalid),
+      .m_axi_wready(m_axi_data_wready),
+      .m_axi_bid(m_axi_data_bid),
+      .m_axi_bresp(m_axi_data_bresp),
+      .m_axi_bvalid(m_axi_data_bvalid),
+      .m_axi_bready(m_axi_data_bready),
+      .m_axi_arid(m_axi_data_arid),
+      .m_axi_araddr(m_axi_data_araddr),
+      .m_axi_arlen(m_axi_data_arlen),
+      .m_axi_arsize(m_axi_data_arsize),
+      .m_axi_arburst(m_axi_data_arburst),
+      .m_axi_arcache(m_axi_data_arcache),
+      .m_axi_arprot(m_axi_data_arprot),
+      .m_axi_arvalid(m_axi_data_arvalid),
+      .m_axi_arready(m_axi_data_arready),
+      .m_axi_rid(m_axi_data_rid),
+      .m_axi_rdata(m_axi_data_rdata),
+      .m_axi_rresp(m_axi_data_rresp),
+      .m_axi_rlast(m_axi_data_rlast),
+      .m_axi_rvalid(m_axi_data_rvalid),
+      .m_axi_rready(m_axi_data_rready),
+      .kill(kill),
+      .slot_error(data_slot_error),
+      .slot_busy(data_slot_busy),
+      .idle(data_idle)
+  );
+
+  // the encoder output client has no encoder behind it yet
+  assign data_wr[WR_CODED].req_valid = 1'b0;
+  assign data_wr[WR_CODED].req_addr = '0;
+  assign data_wr[WR_CODED].req_len = '0;
+  assign data_wr[WR_CODED].req_slot = '0;
+  assign data_wr[WR_CODED].dat_valid = 1'b0;
+  assign data_wr[WR_CODED].dat_data = '0;
+  assign data_wr[WR_CODED].dat_count = '0;
+  assign data_wr[WR_CODED].dat_last = 1'b0;
+
+  // segmentation and parameters
+  uln_seg_calc #(
+      .LANES(LANES),
+      .ENCODER_EN(1'b0),
+      .HARQ_EN(1'b0),
+      .RETRY_EN(RETRY_EN)
+  ) u_seg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(dispatch),
+      .offset_bg1(offset_bg1),
+      .retry_offset_bg1(retry_offset_bg1),
+      .offset_bg2(offset_bg2),
+      .retry_offset_bg2(retry_offset_bg2),
+      .harq_stride(harq_stride),
+      .kill(kill),
+      .blk(blk)
+  );
+
+  // block sequencing over the cores
+  uln_dec_seq #(
+      .LANES(LANES),
+      .NUM_CORES(NUM_CORES)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blk(blk),
+      .slot_job(slot_job),
+      .kill(kill),
+      .fill(fill),
+      .core(core),
+      .cb(cb)
+  );
+
+  // llr scaling and rate recovery
+  uln_input_path #(
+      .LANES(LANES)
+  ) u_input (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd(fill),
+      .llr_rd(data_rd[RD_LLR]),
+      .csi_rd(data_rd[RD_CSI]),
+      .bank(bank)
+  );
+
+  // decoder core
+  uln_dec_core #(
+      .LANES(LANES),
+      .RETRY_EN(RETRY_EN),
+      .CORE_ID(0)
+  ) u_core0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill(bank),
+      .ctl(core[0]),
+      .kill(kill)
+  );
+
+  // concatenation, payload and reports
+  uln_cb_concat #(
+      .LANES(LANES)
+  ) u_concat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cb(cb),
+      .slot_job(slot_job),
+      .kill(kill),
+      .out_wr(data_wr[WR_PAYLOAD]),
+      .report_wr(data_wr[WR_REPORT]),
+      .done(job_done)
+  );
+
+  // harq master held idle until the combiner is built
+  assign m_axi_harq_awid = '0;
+  assign m_axi_harq_awaddr = '0;
+  assign m_axi_harq_awlen = '0;
+  assign m_axi_harq_awsize = '0;
+  assign m_axi_harq_awburst = '0;
+  assign m_axi_harq_awcache = '0;
+  assign m_axi_harq_awprot = '0;
+  assign m_axi_harq_awvalid = 1'b0;
+  assign m_axi_harq_wdata = '0;
+  assign m_axi_harq_wstrb = '0;
+  assign m_axi_harq_wlast = 1'b0;
+  assign m_axi_harq_wvalid = 1'b0;
+  assign m_axi_harq_bready = 1'b0;
+  assign m_axi_harq_arid = '0;
+  assign m_axi_harq_araddr = '0;
+  assign m_axi_harq_arlen = '0;
+  assign m_axi_harq_arsize = '0;
+  assign m_axi_harq_arburst = '0;
+  assign m_axi_harq_arcache = '0;
+  assign m_axi_harq_arprot = '0;
+  assign m_axi_harq_arvalid = 1'b0;
+  assign m_axi_harq_rready = 1'b0;
+
 endmodule

@@ -1,0 +1,8 @@
+-f rtl/uln.f
+-f rtl/core/core.f
+-f rtl/core/datapath.f
+-f rtl/dma/dma.f
+-f rtl/fe/fe.f
+-f rtl/seg/seg.f
+-f rtl/rr/rr.f
+rtl/top/uln_top.sv
