@@ -19,6 +19,6 @@ run-code_rom_check:
 	done; echo PASS
 
 lint-core:
-	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt rtl/core/core_lint.vlt -f rtl/uln.f -f rtl/core/datapath.f -f rtl/core/core.f \
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt dv/unit/core/core_lint.vlt -f rtl/uln.f -f rtl/core/datapath.f -f rtl/core/core.f \
 		--top-module uln_dec_core
 	$(SLANG) -q -f rtl/uln.f -f rtl/core/datapath.f -f rtl/core/core.f --top uln_dec_core --allow-toplevel-iface-ports

@@ -1,0 +1,91 @@
+TB_DIR := dv/tb
+TB_SOURCES := $(addprefix $(TB_DIR)/,uln_tb_pkg.sv uln_tb_axi_if.sv uln_tb_axil_if.sv \
+	uln_tb_axi_mem.sv uln_tb_axi_chk.sv uln_tb_axil_chk.sv uln_tb_bind.sv uln_tb_top.sv uln_tb_dpi.c)
+TB_DEPS = $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c include/*.h rtl/*.f rtl/*/*.f \
+	rtl/*.sv rtl/*/*.sv rtl/core/*.txt)
+
+# design checkers whose bind targets are part of the top file list
+TB_CHECKERS ?= $(wildcard rtl/chk/*_chk.f)
+
+# the design's AXI checker is bound on the top ports too, compiled once
+TB_DESIGN_AXI_CHK := $(wildcard rtl/chk/uln_axi_chk.sv)
+TB_AXI_CHK_FILES := $(if $(TB_DESIGN_AXI_CHK),$(if $(shell grep -ls uln_axi_chk.sv $(TB_CHECKERS) \
+	/dev/null),,$(TB_DESIGN_AXI_CHK)) $(TB_DIR)/uln_tb_axi_chk_bind.sv)
+
+# the build under test has neither encoder nor HARQ combiner
+TB_PARAMS ?= -GJOB_SLOTS=8 -GENCODER_EN=0 -GHARQ_EN=0 -GRETRY_EN=1
+TB_SEED ?= 7
+TB_CASES := dv/tests/cases
+TB_BULK := $(BUILD)/model/vectors
+
+TB_SMALL := $(BUILD)/tb_lanes32/Vuln_tb_top
+TB_LARGE := $(BUILD)/tb_lanes384/Vuln_tb_top
+
+define tb_build
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) $(dir $@) \
+		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include -CFLAGS -O2 $(TB_DIR)/uln_tb.vlt \
+		-f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
+		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) > $(dir $@)build.log 2>&1 \
+		|| { tail -n 40 $(dir $@)build.log; exit 1; }
+endef
+
+$(TB_SMALL): $(TB_DEPS)
+	$(call tb_build,32)
+
+$(TB_LARGE): $(TB_DEPS)
+	$(call tb_build,384)
+
+.PHONY: tb-build
+tb-build: $(TB_SMALL) $(TB_LARGE)
+
+# $(1) test, $(2) simulator, $(3) plusargs; passes only on exit 0 with PASS as the verdict
+define tb_run
+	@mkdir -p $(BUILD)/$(1)
+	@$(2) +verilator+seed+$(TB_SEED) +cases=$(TB_CASES) +bulk=$(TB_BULK) $(3) \
+		> $(BUILD)/$(1)/sim.log 2>&1; status=$$?; \
+	grep -E '^(throughput|abort race|vectors|backpressure|.*fetch order|.*cycles from the error)' \
+		$(BUILD)/$(1)/sim.log; \
+	if [ $$status -eq 0 ] && grep -qx PASS $(BUILD)/$(1)/sim.log; then \
+	  echo "PASS $(1)"; \
+	else \
+	  tail -n 25 $(BUILD)/$(1)/sim.log; echo "FAIL: $(1) (exit $$status, log $(BUILD)/$(1)/sim.log)"; exit 1; \
+	fi
+endef
+
+# tests on the 32-lane build
+TB_SMALL_TESTS := regs decode_one arbitration backpressure bus_error_fetch bus_error_job \
+	bus_error_cpl abort abort_race desc_error cpl_full irq quiesce_reset reset_traffic rand_init
+TB_CORNERS := zc_min filler rv_mid saturated first_sweep early_term lbrm repetition csi retry
+
+TESTS += $(addprefix tb_,$(TB_SMALL_TESTS)) tb_cases $(addprefix tb_corner_,$(TB_CORNERS))
+TESTS += tb_large tb_multiblock tb_kill_multiblock tb_throughput
+
+.PHONY: $(addprefix run-tb_,$(TB_SMALL_TESTS) cases $(addprefix corner_,$(TB_CORNERS)))
+.PHONY: run-tb_large run-tb_multiblock run-tb_kill_multiblock run-tb_throughput
+
+TB_RUN_FLAGS_rand_init := +verilator+rand+reset+2
+
+$(addprefix run-tb_,$(TB_SMALL_TESTS)): run-tb_%: $(TB_SMALL) model-cases vectors
+	$(call tb_run,tb_$*,$(TB_SMALL),+test=$* $(TB_RUN_FLAGS_$*))
+
+run-tb_cases: $(TB_SMALL) model-cases
+	$(call tb_run,tb_cases,$(TB_SMALL),+test=vectors +vectors=$(TB_CASES)/lanes32.vec +select=all)
+
+$(addprefix run-tb_corner_,$(TB_CORNERS)): run-tb_corner_%: $(TB_SMALL) model-cases
+	$(call tb_run,tb_corner_$*,$(TB_SMALL),+test=vectors +vectors=$(TB_CASES)/lanes32.vec \
+		+select=$* $(if $(filter repetition,$*),+copies=4))
+
+# tests on the 384-lane build
+run-tb_large: $(TB_LARGE) model-cases
+	$(call tb_run,tb_large,$(TB_LARGE),+test=vectors +vectors=$(TB_CASES)/large.vec +select=all)
+
+run-tb_multiblock: $(TB_LARGE) vectors
+	$(call tb_run,tb_multiblock,$(TB_LARGE),+test=vectors +vectors=$(TB_BULK)/multiblock.vec \
+		+select=all)
+
+run-tb_kill_multiblock: $(TB_LARGE) vectors
+	$(call tb_run,tb_kill_multiblock,$(TB_LARGE),+test=kill_multiblock)
+
+run-tb_throughput: $(TB_LARGE) vectors
+	$(call tb_run,tb_throughput,$(TB_LARGE),+test=throughput +cycles=10000000)
