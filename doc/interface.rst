@@ -206,12 +206,12 @@ first, so the read returns the written value.
    * - 0x0020
      - OFFSET_BG1
      - RW
-     - 0x00000102
+     - 0x00000302
      - default offset [4:0], retry offset [12:8] for BG1
    * - 0x0024
      - OFFSET_BG2
      - RW
-     - 0x00000102
+     - 0x00000203
      - the same for BG2
    * - 0x0030
      - ABORT

@@ -68,7 +68,7 @@ The base graph is taken from the descriptor. With A payload bits, the TB
 CRC is CRC24A when A is above 3,824 and CRC16 otherwise, and B = A + L.
 C, K', Zc, the set index, K and F follow TS 38.212 clause 5.2.2 with
 Kcb = 8,448 for BG1 and 3,840 for BG2 and the BG2 choice of Kb by B.
-K' includes the block CRC, so a block holds K' - 24 payload bits when C
+When B' is not a multiple of C, K' is B'/C rounded up and the payload of the last block is padded with zeros before its CRC, as the py3gpp segmentation does (the TBS sizes of TS 38.214 never need this). K' includes the block CRC, so a block holds K' - 24 payload bits when C
 is above 1 and A + L bits when C is 1. The filler bits are codeword
 positions K' to K - 1. N is 66 Zc for BG1 and 50 Zc for BG2.
 
@@ -84,6 +84,15 @@ floor taken over the product with Ncb before multiplying by Zc.
 
 The code table stores the raw shift coefficient V of each circulant for all
 eight lifting-size sets. The shift used for lifting size Zc is V mod Zc.
+
+Example: BG2 with A = 104 gives L = 16, B = 120, C = 1 and K' = 120. B is
+at most 192, so Kb = 6, Zc = 20 (set index 2), K = 200, F = 80 and
+N = 1,000. Codeword columns 6 to 9 hold only filler bits.
+
+Example: BG1 with A = 600 gives K' = 616, Zc = 28 (set index 3), F = 0 and
+N = 1,848. With limited-buffer rate matching and TBS_LBRM = 1,200,
+Ncb = min(1,848, 1,800) = 1,800, and RV 3 starts at
+k0 = floor(56 * 1,800 / (66 * 28)) * 28 = 54 * 28 = 1,512.
 
 LLR front end
 -------------
@@ -136,6 +145,11 @@ Example: BG2, A = 24, Zc = 7, QPSK, E = 3,200. Every non-filler position
 receives about 11 LLRs. With +31 on stream 0 and -31 on stream 1 the fold
 alternates between runs of +31 and -31 per window, and the saturation after
 each add is what makes the order matter.
+
+Here the 320 non-filler positions divide E / Qm = 1,600 exactly, so entry k
+of stream 0 and entry k of stream 1 land on the same position. In window
+order every position receives +31 and then -31 within each window and ends
+at 0. Adding all of stream 0 before stream 1 would give 127 and then -28.
 
 Channel bank contents
 ---------------------
@@ -225,10 +239,24 @@ at 0 at each attempt, so the earliest stop is after the last layer of the
 first sweep. A block that already satisfies every check when loaded stops
 there with one iteration used.
 
+A position read as zero (punctured, not received, or in a partly received
+column) has the hard decision 0. If its bit is 1, the first layer that
+moves it across zero changes a hard decision and sets the counter to 1. A
+noiseless block therefore stops after the first sweep only when every
+position read as zero carries bit 0, and otherwise in a later sweep,
+usually the second.
+
 Iterations used is the number of sweeps begun, so a stop inside sweep i
 reports i. Without a stop, decoding ends after the descriptor's iteration
 cap of sweeps (1 to 63). The syndrome flag of the report is set when the
 counter is at least M_a when decoding ends.
+
+Note that a check message is at most 31 - o in magnitude. A position in a
+degree-one parity column whose channel bank value has the wrong sign and a
+magnitude above 31 - o is therefore never corrected. This can happen to a
+single channel LLR of -31 when o is 1 or more, and is common after heavy
+repetition or HARQ combining. Such a block runs to the cap and ends with a
+passing CRC and a clear syndrome flag, and is retried when retry is enabled.
 
 CRC check
 ---------
@@ -243,9 +271,11 @@ in codeword order.
 Retry
 -----
 
-When retry is built and enabled in the descriptor, a block whose syndrome
-flag or CRC check is clear is decoded once more from the unchanged channel
-bank, with the retry offset and the same cap. The retry offset is the
+When retry is built and enabled in the descriptor, a block whose CRC check
+fails is decoded once more from the unchanged channel bank, with the retry
+offset and the same cap. The syndrome flag alone does not cause a retry,
+because a block that converges in its last sweep passes its CRC with the
+flag clear, and a second attempt would only put it at risk. The retry offset is the
 descriptor's when it overrides, otherwise the register default for the base
 graph. The second attempt's hard decisions, iterations, syndrome flag and
 CRC flag are reported, with the retried flag set.

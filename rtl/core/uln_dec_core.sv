@@ -155,7 +155,7 @@ module uln_dec_core
   // block control
   assign ctl.start_ready = (state == ST_IDLE);
   assign final_attempt = !(RETRY_EN && params.retry_en) || retry_attempt;
-  assign retry_wanted = RETRY_EN && params.retry_en && !retry_attempt && !(syndrome_ok && crc_zero);
+  assign retry_wanted = RETRY_EN && params.retry_en && !retry_attempt && !crc_zero;
   assign kill_end = killed && (layers_started == layers_done) && !attempt_end;
   assign attempt_start = (state == ST_LAUNCH);
   assign flush = (state == ST_QUIET) && (quiet == '0) && !issue_open;

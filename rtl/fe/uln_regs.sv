@@ -134,7 +134,8 @@ module uln_regs
 
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] WEIGHT_RESET = 32'h0101_0101;
-  localparam logic [31:0] OFFSET_RESET = 32'h0000_0102;
+  localparam logic [31:0] OFFSET_BG1_RESET = 32'h0000_0302;
+  localparam logic [31:0] OFFSET_BG2_RESET = 32'h0000_0203;
 
   // the encoder and the HARQ combiner are not in the design yet, so their
   // capability bits read 0 whatever the build parameters ask for
@@ -306,8 +307,8 @@ module uln_regs
       arb_strict <= '0;
       weight_lo <= WEIGHT_RESET;
       weight_hi <= WEIGHT_RESET;
-      offset_bg1_reg <= OFFSET_RESET;
-      offset_bg2_reg <= OFFSET_RESET;
+      offset_bg1_reg <= OFFSET_BG1_RESET;
+      offset_bg2_reg <= OFFSET_BG2_RESET;
       irq_enable <= '0;
       coal_count <= 16'd1;
       coal_timer <= '0;

@@ -753,8 +753,8 @@ module uln_job_fe_tb;
     expect_reg(ARB_MODE, 0, "ARB_MODE");
     expect_reg(ARB_WEIGHT_LO, 32'h0101_0101, "ARB_WEIGHT_LO");
     expect_reg(ARB_WEIGHT_HI, 32'h0101_0101, "ARB_WEIGHT_HI");
-    expect_reg(OFFSET_BG1, 32'h0000_0102, "OFFSET_BG1");
-    expect_reg(OFFSET_BG2, 32'h0000_0102, "OFFSET_BG2");
+    expect_reg(OFFSET_BG1, 32'h0000_0302, "OFFSET_BG1");
+    expect_reg(OFFSET_BG2, 32'h0000_0203, "OFFSET_BG2");
     expect_reg(ABORT, 0, "ABORT");
     expect_reg(ABORT_STATUS, 0, "ABORT_STATUS");
     expect_reg(IRQ_STATUS, 0, "IRQ_STATUS");
@@ -776,7 +776,7 @@ module uln_job_fe_tb;
     end
     for (int r = 0; r < 6; r++) expect_reg(CPL_BASE_LO + 16'(r * 4), 0, "CPL register");
     expect_reg(16'h0300, 0, "undefined offset");
-    if (offset_bg1 != 2 || retry_offset_bg1 != 1 || offset_bg2 != 2 || retry_offset_bg2 != 1) begin
+    if (offset_bg1 != 2 || retry_offset_bg1 != 3 || offset_bg2 != 3 || retry_offset_bg2 != 2) begin
       fail("offset outputs differ from reset values");
     end
   endtask

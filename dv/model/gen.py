@@ -1,0 +1,402 @@
+import argparse
+import copy
+import dataclasses
+import pathlib
+import sys
+
+import numpy as np
+
+from . import channel, code, job as jobmodel, params, ratematch, reference, vecio
+
+BASE_SEED = {"cases": 1, "bulk": 1000}
+
+
+def model_rate_match(seg, job):
+    def run(coded, _seg):
+        lengths = params.block_lengths(job.g, seg.c, job.qm, job.layers)
+        k0 = params.start_position(seg, job.rv)
+        out = []
+        for r in range(seg.c):
+            word = np.zeros(seg.n + 2 * seg.zc, dtype=np.uint8)
+            word[2 * seg.zc:] = np.where(coded[:, r] < 0, 0, coded[:, r])
+            out.append(ratematch.select(word, seg, k0, lengths[r], job.qm))
+        return np.concatenate(out)
+    return run
+
+
+class VectorSet:
+    def __init__(self, outdir, command, seed, regs):
+        self.outdir = pathlib.Path(outdir)
+        self.command = command
+        self.seed = seed
+        self.regs = regs
+        self.files = {}
+        self.harq = {}
+        self.tags = {}
+
+    def _lines(self, name):
+        if name not in self.files:
+            self.files[name] = [vecio.header(self.command, self.seed)]
+            if name.endswith(".vec"):
+                self.files[name].append(vecio.defaults_line(self.regs))
+        return self.files[name]
+
+    def _tag(self, name):
+        self.tags[name] = self.tags.get(name, 0) + 1
+        return self.tags[name]
+
+    def rng(self, salt):
+        return np.random.default_rng([self.seed, salt])
+
+    def payload(self, job, rng):
+        return rng.integers(0, 256, job.tbs // 8, dtype=np.uint8).tobytes()
+
+    def coded_bits(self, job, payload):
+        seg = params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm)
+        bits = reference.transmit_bits(jobmodel.unpack_bits(payload, job.tbs), job,
+                                       model_rate_match(seg, job))
+        _, _, model_bits, _ = jobmodel.encode_job(job, payload)
+        if not np.array_equal(bits, model_bits):
+            raise AssertionError(f"py3gpp and model coded bits differ for {job}")
+        return bits
+
+    def llrs(self, job, payload, kind, snr, rng, beta=channel.BETA):
+        bits = self.coded_bits(job, payload)
+        y, fade = channel.transmit(bits, kind, snr, job.qm, rng)
+        demapper = channel.Demapper(beta)
+        job.scale = demapper.scale(kind)
+        csi = demapper.csi_bytes(fade) if job.csi else b""
+        return demapper.soft_bytes(y, kind), csi
+
+    def decode(self, vec, job, llr, csi=b"", blk=None, rr=None, harq_store=None):
+        job = copy.copy(job)
+        job.op = 1
+        job.tag = self._tag(vec)
+        store = harq_store if harq_store is not None else self.harq.setdefault(vec, jobmodel.HarqStore())
+        result = jobmodel.decode_job(job, llr, csi, self.regs, store)
+        self._lines(vec).extend(vecio.job_lines(job, llr, csi, result.payload, result.reports,
+                                                vecio.decode_cpl(result)))
+        offset, retry_offset = self.regs.offsets(job)
+        for block in result.blocks:
+            if blk:
+                self._lines(blk).extend(vecio.block_lines(job, result.seg, block, offset, retry_offset))
+            if rr:
+                self._lines(rr).extend(vecio.rr_lines(job, result.seg, block, llr, csi))
+        return result
+
+    def channel_decode(self, vec, job, kind, snr, salt, beta=channel.BETA, blk=None, rr=None, payload=None):
+        rng = self.rng(salt)
+        payload = payload if payload is not None else self.payload(job, rng)
+        llr, csi = self.llrs(job, payload, kind, snr, rng, beta)
+        return self.decode(vec, job, llr, csi, blk, rr), payload
+
+    def encode(self, vec, job, salt, payload=None):
+        job = copy.copy(job)
+        job.op = 2
+        job.tag = self._tag(vec)
+        payload = payload if payload is not None else self.payload(job, self.rng(salt))
+        seg, _, coded, packed = jobmodel.encode_job(job, payload)
+        if not job.lbrm and job.layers == 1:
+            ref = reference.transmit_bits(jobmodel.unpack_bits(payload, job.tbs), job)
+            if not np.array_equal(ref, coded):
+                raise AssertionError(f"py3gpp and model coded bits differ for {job}")
+        self._lines(vec).extend(vecio.job_lines(job, payload, b"", packed, [], vecio.encode_cpl(seg)))
+
+    def write(self):
+        self.outdir.mkdir(parents=True, exist_ok=True)
+        for name, lines in sorted(self.files.items()):
+            (self.outdir / name).write_text("\n".join(lines) + "\n")
+            print(f"wrote {self.outdir / name} ({sum(len(l) + 1 for l in lines)} bytes)")
+
+
+def g_for(job, rate):
+    seg = params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm)
+    unit = job.qm * job.layers * seg.c
+    return max(unit, int(round(seg.b / rate / unit)) * unit)
+
+
+def sized(job, rate):
+    job.g = g_for(job, rate)
+    return job
+
+
+def whole_columns(job, columns):
+    # received region ending on a column boundary, so no lane of a received column reads zero
+    seg = params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm)
+    return (columns - 2) * seg.zc - seg.f
+
+
+def zero_punctured(vs, job, salt):
+    seg = params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm)
+    bits = jobmodel.unpack_bits(vs.payload(job, vs.rng(salt)), job.tbs).copy()
+    bits[:2 * seg.zc] = 0
+    return jobmodel.pack_bits(bits)
+
+
+def saturated_llrs(job, payload, vs, rng, flips):
+    bits = vs.coded_bits(job, payload)
+    x = np.where(bits == 0, 127, -127).astype(np.int64)
+    wrong = rng.random(len(bits)) < flips
+    x[wrong] = -x[wrong]
+    x[(x < 0) & (rng.random(len(bits)) < 0.5)] = -128
+    job.scale = 0x800
+    return x.astype(np.int8).tobytes()
+
+
+def stream_pattern_llrs(job, values):
+    x = np.tile(np.asarray(values, dtype=np.int64), job.g // len(values))
+    return x.astype(np.int8).tobytes()
+
+
+def find_short_next(vs, base, kind, snrs, salt0, tries=400):
+    """A noisy block that stops early in sweep 2 or later before a shorter layer."""
+    order = code.layer_order(base.bg)
+    for attempt in range(tries):
+        rng = vs.rng(salt0 + attempt)
+        job = copy.copy(base)
+        payload = vs.payload(job, rng)
+        llr, csi = vs.llrs(job, payload, kind, snrs[attempt % len(snrs)], rng)
+        result = jobmodel.decode_job(job, llr, csi, vs.regs, jobmodel.HarqStore())
+        block = result.blocks[0]
+        if not block.syndrome_ok or block.iterations < 2 or block.retried:
+            continue
+        seg = result.seg
+        g = code.graph(job.bg, seg.zc)
+        layers = block.layers
+        stop = _stop_layer(job, vs.regs, block, g, layers)
+        if stop is None:
+            continue
+        following = layers[(layers.index(stop) + 1) % len(layers)]
+        if g.degree[following] < g.degree[stop] and stop != layers[-1]:
+            return job, llr, csi
+    raise RuntimeError("no early-termination case before a shorter layer found")
+
+
+def find_retry_rescue(vs, bases, kind, snrs, salt0, tries=300):
+    """A block whose first attempt fails and whose retry passes syndrome and CRC."""
+    for number, base in enumerate(bases):
+        for attempt in range(tries):
+            rng = vs.rng(salt0 + 1000 * number + attempt)
+            job = copy.copy(base)
+            payload = vs.payload(job, rng)
+            llr, csi = vs.llrs(job, payload, kind, snrs[attempt % len(snrs)], rng)
+            block = jobmodel.decode_job(job, llr, csi, vs.regs, jobmodel.HarqStore()).blocks[0]
+            if block.retried and block.syndrome_ok and block.crc_ok:
+                return job, llr, csi
+    raise RuntimeError("no block rescued by retry found")
+
+
+def _stop_layer(job, regs, block, g, layers):
+    from . import decoder
+    offset, _ = regs.offsets(job)
+    chan = jobmodel.channel_view(block.bank, params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm))
+    out = decoder.decode(chan, g, layers, offset, job.max_iter, True)
+    return int(out.stop_layer[0]) if out.stop_layer[0] >= 0 else None
+
+
+def build_cases(vs):
+    J = jobmodel.Job
+    small = "lanes32.vec"
+    sblk, srr = "lanes32.blk", "lanes32.rr"
+
+    # smallest lifting size
+    vs.channel_decode(small, sized(J(tbs=24, qm=2, report=1), 0.3), "awgn", 1.0, 1, blk=sblk, rr=srr)
+    noiseless = sized(J(tbs=24, qm=2, report=1, early_term=1), 0.2)
+    vs.channel_decode(small, noiseless, "noiseless", 0, 2, blk=sblk, rr=srr,
+                      payload=zero_punctured(vs, noiseless, 2))
+
+    # all-filler columns and maximum filler at Zc 20 and 32
+    vs.channel_decode(small, sized(J(tbs=104, bg2=1, qm=2, report=1), 0.4), "awgn", 0.0, 3, blk=sblk, rr=srr)
+    vs.channel_decode(small, sized(J(tbs=168, bg2=1, qm=4, report=1), 0.5), "awgn", 2.0, 4, blk=sblk, rr=srr)
+
+    # repetition with mixed signs, +31 on stream 0 and -31 on stream 1
+    rep = J(tbs=24, bg2=1, qm=2, g=3200, report=1, scale=63)
+    vs.decode(small, rep, stream_pattern_llrs(rep, [127, -127]), blk=sblk, rr=srr)
+    rep4 = J(tbs=24, bg2=1, qm=4, g=3200, report=1, scale=63, rv=1)
+    vs.decode(small, rep4, stream_pattern_llrs(rep4, [127, -127, -127, 127, 127, 127, -127, -127]),
+              blk=sblk, rr=srr)
+    for salt, (rv, g, qm) in enumerate([(0, 3202, 2), (2, 2900, 2), (3, 4100, 4), (1, 1870, 2)]):
+        job = J(tbs=24, bg2=1, qm=qm, g=g - g % qm, rv=rv, report=1)
+        vs.channel_decode(small, job, "awgn", -6.0, 10 + salt, blk=sblk, rr=srr)
+
+    # all-saturated input, including -128
+    sat = sized(J(tbs=200, qm=2, report=1), 0.1)
+    rng = vs.rng(20)
+    payload = vs.payload(sat, rng)
+    vs.decode(small, sat, saturated_llrs(sat, payload, vs, rng, 0.03), blk=sblk, rr=srr)
+
+    # noiseless stop after the first sweep, and a stop before a shorter layer
+    # the punctured columns read as zero, so only a block whose punctured bits are zero keeps
+    # every hard decision through the first sweep
+    first_sweep = J(tbs=480, qm=2, report=1, max_iter=20)
+    first_sweep.g = whole_columns(first_sweep, 45)
+    vs.channel_decode(small, first_sweep, "noiseless", 0, 21, blk=sblk, rr=srr,
+                      payload=zero_punctured(vs, first_sweep, 21))
+    vs.channel_decode(small, first_sweep, "noiseless", 0, 22, blk=sblk, rr=srr)
+    first_sweep2 = sized(J(tbs=200, bg2=1, qm=4, report=1, max_iter=20), 0.3)
+    vs.channel_decode(small, first_sweep2, "noiseless", 0, 23, blk=sblk, rr=srr,
+                      payload=zero_punctured(vs, first_sweep2, 23))
+    short = sized(J(tbs=560, qm=2, report=1, max_iter=20), 0.6)
+    job, llr, csi = find_short_next(vs, short, "awgn", [1.6, 1.9, 2.2], 1000)
+    vs.decode(small, job, llr, csi, blk=sblk, rr=srr)
+    short2 = sized(J(tbs=200, bg2=1, qm=2, report=1, max_iter=20), 0.4)
+    job, llr, csi = find_short_next(vs, short2, "awgn", [0.0, 0.5, 1.0], 2000)
+    vs.decode(small, job, llr, csi, blk=sblk, rr=srr)
+
+    # csi mode and fading without csi
+    vs.channel_decode(small, sized(J(tbs=400, qm=2, csi=1, report=1), 0.4), "fading_csi", 5.0, 30,
+                      blk=sblk, rr=srr)
+    vs.channel_decode(small, sized(J(tbs=160, bg2=1, qm=4, csi=1, report=1, rv=1), 0.3), "fading_csi",
+                      4.0, 31, blk=sblk, rr=srr)
+    vs.channel_decode(small, sized(J(tbs=400, qm=2, report=1), 0.4), "fading_nocsi", 6.0, 32,
+                      blk=sblk, rr=srr)
+
+    # limited buffer
+    for salt, rv in enumerate(range(4)):
+        job = sized(J(tbs=600, qm=2, lbrm=1, tbs_lbrm=1200, rv=rv, report=1), 0.45)
+        vs.channel_decode(small, job, "awgn", 1.0, 40 + salt, blk=sblk, rr=srr)
+    vs.channel_decode(small, sized(J(tbs=200, bg2=1, qm=2, lbrm=1, tbs_lbrm=420, rv=3, report=1), 0.3),
+                      "awgn", 0.0, 44, blk=sblk, rr=srr)
+
+    # harq: rv 2 first on an empty buffer, then rv 0; rv 0 twice at low snr
+    first = sized(J(tbs=320, qm=2, harq=1, harq_first=1, harq_pid=3, rv=2, report=1, queue=3), 0.5)
+    _, payload = vs.channel_decode(small, first, "awgn", 0.0, 50, blk=sblk, rr=srr)
+    second = dataclasses.replace(first, harq_first=0, rv=0)
+    vs.channel_decode(small, second, "awgn", 0.0, 51, blk=sblk, rr=srr, payload=payload)
+    weak = sized(J(tbs=200, bg2=1, qm=2, harq=1, harq_first=1, harq_pid=5, report=1, queue=5), 0.6)
+    _, payload = vs.channel_decode(small, weak, "awgn", -1.0, 52, blk=sblk, rr=srr)
+    vs.channel_decode(small, dataclasses.replace(weak, harq_first=0), "awgn", -1.0, 53, blk=sblk, rr=srr,
+                      payload=payload)
+
+    # retry and offset overrides
+    vs.channel_decode(small, sized(J(tbs=480, qm=2, retry=1, report=1), 0.6), "awgn", 0.5, 60,
+                      blk=sblk, rr=srr)
+    vs.channel_decode(small, sized(J(tbs=480, qm=2, retry=1, report=1, offset_override=1, offset=4,
+                                     retry_offset_override=1, retry_offset=0), 0.6), "awgn", 1.0, 61,
+                      blk=sblk, rr=srr)
+    vs.channel_decode(small, sized(J(tbs=200, bg2=1, qm=2, retry=1, report=1, max_iter=3), 0.5), "awgn",
+                      0.5, 62, blk=sblk, rr=srr)
+
+    rescues = [sized(J(tbs=480, qm=2, retry=1, report=1, retry_offset_override=1, retry_offset=o), 0.6)
+               for o in (3, 4, 1)]
+    job, llr, csi = find_retry_rescue(vs, rescues, "awgn", [0.0, 0.3, 0.6, 0.9], 3000)
+    vs.decode(small, job, llr, csi, blk=sblk, rr=srr)
+    rescues = [sized(J(tbs=200, bg2=1, qm=2, retry=1, report=1, retry_offset_override=1, retry_offset=o), 0.4)
+               for o in (2, 4, 1)]
+    job, llr, csi = find_retry_rescue(vs, rescues, "awgn", [-2.0, -1.5, -1.0, -0.5], 6000)
+    vs.decode(small, job, llr, csi, blk=sblk, rr=srr)
+
+    # modulation orders, layers and caps
+    for salt, (qm, layers, max_iter, early_term) in enumerate(
+            [(1, 1, 8, 1), (6, 1, 8, 0), (8, 2, 63, 1), (4, 3, 1, 1), (2, 4, 5, 0)]):
+        job = sized(J(tbs=640, qm=qm, layers=layers, max_iter=max_iter, early_term=early_term,
+                      report=salt % 2, queue=salt), 0.55)
+        vs.channel_decode(small, job, "awgn", 1.5, 70 + salt, blk=sblk, rr=srr)
+
+    # large lifting sizes
+    large = "large.vec"
+    lblk, lrr = "large.blk", "large.rr"
+    vs.channel_decode(large, sized(J(tbs=7728, qm=4, report=1), 0.85), "awgn", 5.0, 100, blk=lblk, rr=lrr)
+    vs.channel_decode(large, sized(J(tbs=8000, qm=1, report=1), 0.8), "awgn", 4.0, 101, blk=lblk, rr=lrr)
+    vs.channel_decode(large, sized(J(tbs=8424, qm=2, report=1, early_term=0, max_iter=8), 0.85), "awgn",
+                      5.0, 102)
+    vs.channel_decode(large, sized(J(tbs=15976, qm=6, report=1), 0.85), "awgn", 5.0, 103)
+    vs.channel_decode(large, sized(J(tbs=6000, bg2=1, qm=4, report=1, retry=1), 0.6), "awgn", 2.0, 104)
+
+    # encode jobs
+    enc = "encode.vec"
+    for salt, job in enumerate([
+            sized(J(tbs=24, qm=2), 0.3),
+            sized(J(tbs=104, bg2=1, qm=2, rv=2), 0.4),
+            sized(J(tbs=168, bg2=1, qm=4, rv=3), 0.5),
+            sized(J(tbs=600, qm=1, rv=1), 0.5),
+            sized(J(tbs=640, qm=6, rv=0), 0.4),
+            sized(J(tbs=640, qm=8, layers=2, rv=2), 0.7),
+            sized(J(tbs=600, qm=2, lbrm=1, tbs_lbrm=1200, rv=3), 0.45),
+            sized(J(tbs=6000, bg2=1, qm=4, rv=1), 0.6),
+            sized(J(tbs=15976, qm=6, lbrm=1, tbs_lbrm=20000, rv=2), 0.85),
+            J(tbs=24, bg2=1, qm=2, g=3200)]):
+        vs.encode(enc, job, 200 + salt)
+
+
+def random_job(rng, max_zc):
+    J = jobmodel.Job
+    while True:
+        bg2 = int(rng.integers(0, 2))
+        tbs = 8 * int(rng.integers(3, 2000 if max_zc > 32 else 90))
+        seg = params.segment(tbs, 2 if bg2 else 1)
+        if seg.zc > max_zc or seg.b % seg.c or seg.c > 4:
+            continue
+        break
+    qm = int(rng.choice([1, 2, 4, 6, 8]))
+    job = J(tbs=tbs, bg2=bg2, qm=qm, layers=int(rng.integers(1, 5)), rv=int(rng.integers(0, 4)),
+            early_term=int(rng.random() < 0.8), retry=int(rng.random() < 0.3), report=int(rng.random() < 0.7),
+            max_iter=int(rng.choice([1, 2, 4, 8, 8, 8, 12, 63])), queue=int(rng.integers(0, 8)),
+            csi=int(rng.random() < 0.25))
+    if rng.random() < 0.2:
+        job.lbrm = 1
+        job.tbs_lbrm = int(tbs * rng.uniform(0.5, 3.0)) + 8
+    if rng.random() < 0.2:
+        job.offset_override, job.offset = 1, int(rng.integers(0, 6))
+    if rng.random() < 0.2:
+        job.retry_offset_override, job.retry_offset = 1, int(rng.integers(0, 6))
+    sized(job, float(rng.uniform(0.08, 0.9)))
+    return job
+
+
+def build_bulk(vs):
+    J = jobmodel.Job
+    for name, max_zc, count, salt0 in (("random_lanes32", 32, 60, 0), ("random", 384, 40, 1000)):
+        rng = vs.rng(salt0)
+        for index in range(count):
+            job = random_job(rng, max_zc)
+            kind = "fading_csi" if job.csi else str(rng.choice(["awgn", "awgn", "fading_nocsi"]))
+            rate = params.segment(job.tbs, job.bg).b / job.g
+            snr = float(10 * np.log10(max(rate, 0.05)) + rng.uniform(0.0, 6.0) + (5 if "fading" in kind else 0))
+            if rng.random() < 0.2:
+                job.harq, job.harq_first, job.harq_pid = 1, 1, index
+                snr -= 2.0
+            _, payload = vs.channel_decode(f"{name}.vec", job, kind, snr, salt0 + 1 + index,
+                                           blk=f"{name}.blk", rr=f"{name}.rr")
+            if job.harq:
+                again = dataclasses.replace(job, harq_first=0, rv=int(rng.integers(0, 4)))
+                vs.channel_decode(f"{name}.vec", again, kind, snr, salt0 + 5000 + index,
+                                  blk=f"{name}.blk", rr=f"{name}.rr", payload=payload)
+        rng = vs.rng(salt0 + 500)
+        for index in range(count // 2):
+            vs.encode(f"{name}_encode.vec", random_job(rng, max_zc), salt0 + 600 + index)
+
+    # multi-block jobs, C of 2 to 4 on both base graphs
+    for salt, (tbs, bg2, qm, rate) in enumerate([(15976, 0, 6, 0.85), (24000, 0, 8, 0.9), (32000, 0, 8, 0.9),
+                                                  (6000, 1, 4, 0.6), (9000, 1, 6, 0.7), (12000, 1, 8, 0.8)]):
+        job = sized(J(tbs=tbs, bg2=bg2, qm=qm, report=1, retry=1, queue=salt), rate)
+        vs.channel_decode("multiblock.vec", job, "awgn", 6.0, 3000 + salt, blk="multiblock.blk",
+                          rr="multiblock.rr")
+        vs.encode("multiblock_encode.vec", job, 3100 + salt)
+    harq = sized(J(tbs=9000, bg2=1, qm=4, report=1, harq=1, harq_first=1, harq_pid=9, queue=2), 0.9)
+    _, payload = vs.channel_decode("multiblock.vec", harq, "awgn", 3.0, 3200, blk="multiblock.blk")
+    vs.channel_decode("multiblock.vec", dataclasses.replace(harq, harq_first=0, rv=2), "awgn", 3.0, 3201,
+                      blk="multiblock.blk", payload=payload)
+
+    # throughput block
+    vs.channel_decode("throughput.vec", sized(J(tbs=8424, qm=2, report=1, early_term=0, max_iter=8), 0.85),
+                      "awgn", 5.0, 4000, blk="throughput.blk")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m dv.model.gen")
+    parser.add_argument("--set", choices=sorted(BASE_SEED), required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int)
+    args = parser.parse_args(argv)
+    seed = args.seed if args.seed is not None else BASE_SEED[args.set]
+    command = "python3 -m dv.model.gen " + " ".join(argv if argv is not None else sys.argv[1:])
+    vs = VectorSet(args.out, command, seed, jobmodel.Registers())
+    code.layer_order(1)
+    code.layer_order(2)
+    {"cases": build_cases, "bulk": build_bulk}[args.set](vs)
+    vs.write()
+
+
+if __name__ == "__main__":
+    main()
