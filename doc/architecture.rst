@@ -72,3 +72,163 @@ block at the next layer boundary, and the concatenator drops the job's
 results without writing them. The job-end token reaches the concatenator
 after every block of the job, and the completion follows once the data
 mover has no transaction of the job outstanding.
+
+Data mover
+----------
+
+Each master has one read engine and one write engine shared by its clients
+through round-robin arbiters. A request is cut at 4 KB boundaries and at 64
+beats into bursts with 64-byte aligned addresses. A read burst is issued only
+when the client's buffer has room for the whole burst, which is reserved at
+issue, so R is always accepted. Read data passes a two-stage byte rotator so
+the first requested byte leaves in lane 0. A write burst is issued only when
+its data is in the client's buffer. At most 32 bursts per direction are
+outstanding on each master.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client buffer (data master)
+     - Beats
+     - Reason
+   * - descriptor fetch
+     - 64
+     - one full burst, fetches are single beats
+   * - LLR input
+     - 320
+     - about latency plus 72 beats sustains one beat per cycle at 200 cycles of memory latency
+   * - CSI input
+     - 192
+     - one CSI byte per symbol, a fraction of the LLR rate
+   * - every write client
+     - 128
+     - sustains one beat per cycle
+
+Kill is registered inside the data mover, so a burst granted in the cycle a
+kill rises is still issued. Bursts of a killed slot that are not yet issued
+are skipped: reads deliver zero bytes with the error flag set, writes take
+their data and drop it. Descriptor fetches and completion records are never
+skipped, because they belong to the front end rather than to a job.
+
+Input path
+----------
+
+The input path takes one 64-LLR beat per cycle. The scaler multiplies each
+LLR by the job's scale and, in CSI mode, the symbol's gain in two pipelined
+multiply stages. The de-interleaver collects one window of 64 symbols (Qm
+beats) and emits one run per stream. The de-selector keeps one cursor per
+stream, set up before the block's data arrives with two sequential dividers,
+and splits runs at column boundaries, the filler range and Ncb. The
+accumulator reads, adds and writes one column per cycle. It forwards from
+the two previous writes, so back-to-back pieces for one column are never
+lost, and the first write of a column in a block starts from zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (Zc 384, no memory stalls)
+     - Cycles per block, back to back
+     - Ideal at 64 LLRs per cycle
+   * - E = 25,344, Qm 1
+     - 449
+     - 396
+   * - E = 64,000, Qm 2
+     - 1,153
+     - 1,000
+   * - E = 64,000, Qm 8
+     - 1,153
+     - 1,000
+
+A run that crosses a column boundary, the filler start or Ncb costs one
+cycle more. These figures come from the input-path unit test
+(``make run-rr_unit``).
+
+Decoder core
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organisation
+     - Ports
+   * - channel banks
+     - 2 banks of 68 columns of ``LANES`` x 8 bits
+     - 1R1W each
+   * - APP
+     - 68 columns of ``LANES`` x 9 bits, stored rotated
+     - 1R1W
+   * - check-message minima
+     - one word per layer: min1', min2' and index per lane
+     - 1R1W
+   * - check-message signs
+     - one word per edge, 316 for BG1
+     - 1R1W
+   * - Q buffer
+     - 32 addressed slots of ``LANES`` x 10 bits (Q and the read-time hard decision)
+     - 1R1W
+   * - latched layer results
+     - 4 entries
+     - registers
+   * - result buffer
+     - 22 columns of ``LANES`` bits
+     - 1R1W
+
+The scheduler issues one column per cycle in the layer's read order from the
+code table. A column is read from the channel bank until its first write in
+the attempt, and from the APP memory after that, so the APP memory is never
+cleared. The shifter rotates by the difference between the layer's shift and
+the column's stored rotation, held in a per-column register. Raw shift
+coefficients are reduced modulo Zc at block start by conditional
+subtraction, with Zc written as a times 2 to the j. The minimum search
+subtracts the old check message, which reads as zero in the first sweep of
+each attempt, writes Q and the read-time hard decision into a Q buffer slot,
+and tracks min1, min2, the index and the sign parity with the offset applied
+inside the search. When the layer's last column has been absorbed, its result
+joins the latched-result queue.
+
+The drain takes each layer's columns from the Q buffer in the layer's write
+order through the update stage and writes the APP and sign stores through one
+in-order write port. A scoreboard bit per column is set at read and cleared
+at write. A read of a column whose bit is set stalls unless the write happens
+in the same cycle, when the written value is forwarded to the shifter input.
+
+The termination unit forms, per drained layer, the parity of the written hard
+decisions and whether any of them changed against the read-time hard decision
+in the Q buffer, and keeps the counter of consecutive good layers. The stop
+decision for a layer takes effect before the next layer writes. After a stop,
+the rest of an open layer is read without effect and dropped, so the
+scoreboard, the Q buffer and the result queue are empty when the unload
+starts. The unload reads the information columns through the shifter with the
+inverse rotation into the result buffer and checks the CB CRC on the way. A
+block whose CRC fails is decoded again from the unchanged channel bank with
+the retry offset when retry is enabled.
+
+Cycle budget
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Cycles
+     - Source
+   * - BG1, Zc 384, 46 layers, 8 iterations, early termination off, natural orders
+     - 3,785
+     - ``make code-rom`` (generator prediction)
+   * - same block, generated orders
+     - 2,952
+     - ``make code-rom`` (prediction) and ``make run-core_bg1_z384`` (measured in RTL)
+   * - of which fixed overhead (start to first read, drain to result, 22-column unload)
+     - 61
+     - ``make run-core_bg1_z384``
+   * - BG2, 42 layers, 8 iterations, generated orders
+     - 2,090
+     - ``make code-rom`` (prediction)
+   * - limit for 2.5 payload bits per cycle (8,424 bits)
+     - 3,369
+     - requirement
+
+The generator's pipeline model assumes the leaf latencies as instantiated:
+channel read 2 cycles, shifter 2 stages, minimum search 2 and update 2
+cycles. Changing any of them requires regenerating the code table.
