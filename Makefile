@@ -56,9 +56,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f --top-module uln_top $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -q -f rtl/uln_top.f --top uln_top $(addprefix -G,$(PARAMS_$*))
 
-# yosys reads the default build and refuses latches, loops, undriven and multiply driven nets
+# yosys reads the design and refuses latches, loops, undriven and multiply driven nets; CI reads the
+# 32-lane build because the flattened 384-lane check takes over a quarter of an hour
+ELAB_LANES ?= 32
 .PHONY: elab
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang $(RTL_FILES) --top uln_top; hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys_$(ELAB_LANES).log -p "read_slang $(RTL_FILES) --top uln_top -G LANES=$(ELAB_LANES); hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	@echo "elab (LANES=$(ELAB_LANES)): no latch, loop, undriven or multiply driven net"
