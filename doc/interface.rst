@@ -172,7 +172,7 @@ first, so the read returns the written value.
      - CAPABILITY
      - RO
      - build
-     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], JOB_SLOTS [19:16], decoder cores [23:20]
+     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], JOB_SLOTS [19:16], decoder cores instantiated [23:20]; a bit reads 1 only when the feature is present, so ENCODER and HARQ read 0 until those units are built
    * - 0x0008
      - CONTROL
      - RW
