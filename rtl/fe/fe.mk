@@ -9,7 +9,7 @@ FE_SEED := 1
 
 TESTS += fe_unit
 
-.PHONY: lint-fe run-fe_unit
+.PHONY: lint-fe run-fe_unit build-fe_unit
 lint: lint-fe
 
 # the testbench is the lint top, so every interface port has both ends
@@ -30,6 +30,8 @@ $(FE_BUILD)/slots$(1)/Vuln_job_fe_tb: $(FE_SOURCES)
 endef
 
 $(foreach slots,$(FE_SLOTS),$(eval $(call fe_unit_build,$(slots))))
+
+build-fe_unit: $(foreach slots,$(FE_SLOTS),$(FE_BUILD)/slots$(slots)/Vuln_job_fe_tb)
 
 run-fe_unit: $(foreach slots,$(FE_SLOTS),$(FE_BUILD)/slots$(slots)/Vuln_job_fe_tb)
 	set -o pipefail; for slots in $(FE_SLOTS); do \

@@ -9,7 +9,9 @@ CORE_LARGE_BLOCKS ?= dv/tests/cases/large.blk
 
 TESTS += core_lanes32 core_bg1_z384
 
-.PHONY: run-core_lanes32 run-core_bg1_z384
+.PHONY: run-core_lanes32 run-core_bg1_z384 build-core_lanes32 build-core_bg1_z384
+build-core_lanes32: $(BUILD)/core_lanes32/Vtb_core
+build-core_bg1_z384: $(BUILD)/core_bg1_z384/Vtb_core
 
 # $(1) lanes; the testbench keeps its block class in the module file and leaves most package
 # constants unused, hence the three waivers

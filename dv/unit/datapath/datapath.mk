@@ -9,6 +9,7 @@ DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0
 TESTS += datapath_shifter datapath_cnu datapath_chan
 
 .PHONY: run-datapath_shifter run-datapath_cnu run-datapath_chan synth-datapath
+.PHONY: build-datapath_shifter build-datapath_cnu build-datapath_chan
 
 # each testbench runs a 32-lane and a 384-lane bench side by side
 define datapath_test
@@ -19,6 +20,8 @@ $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) \
 	  dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv \
 	  --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(1).build.log 2>&1 \
 	  || { tail -n 30 $(DATAPATH_BUILD)/$(1).build.log; exit 1; }
+
+build-datapath_$(1): $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1)
 
 run-datapath_$(1): $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1)
 	set -o pipefail; $$< +verilator+quiet | tee $(DATAPATH_BUILD)/$(1).log

@@ -7,7 +7,9 @@ DMA_UNIT_SEEDS := 1 2 3
 DMA_UNIT_SRC := $(shell $(PYTHON) scripts/flist.py rtl/uln.f) \
 	$(shell cat rtl/dma/dma.f rtl/chk/uln_dma_chk.f dv/unit/dma/dma_unit.f)
 
-.PHONY: run-dma_unit
+.PHONY: run-dma_unit build-dma_unit
+build-dma_unit: $(DMA_UNIT_DIR)/Vuln_dma_tb
+
 run-dma_unit: $(DMA_UNIT_DIR)/Vuln_dma_tb
 	@for seed in $(DMA_UNIT_SEEDS); do \
 	  echo "seed $$seed"; \

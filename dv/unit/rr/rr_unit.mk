@@ -16,7 +16,7 @@ RR_VFLAGS := --output-split 4000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST
 
 TESTS += rr_unit
 
-.PHONY: run-rr_unit
+.PHONY: run-rr_unit build-rr_unit
 
 # unit vectors come from the model at build time
 $(RR_BUILD)/rr_unit.rr $(RR_BUILD)/rr_perf.rr &: dv/unit/rr/gen_rr_unit.py $(wildcard dv/model/*.py)
@@ -29,9 +29,11 @@ $(RR_BUILD)/l%/Vtb_rr_unit: $(RR_SOURCES)
 	  -GLANES=$* > $(RR_BUILD)/l$*.build.log 2>&1 || { tail -n 30 $(RR_BUILD)/l$*.build.log; exit 1; }
 
 # the two simulators are built side by side, each compile being mostly serial
-run-rr_unit:
+build-rr_unit:
 	$(MAKE) --no-print-directory -j3 $(RR_BUILD)/l384/Vtb_rr_unit $(RR_BUILD)/l32/Vtb_rr_unit \
 	  $(RR_BUILD)/rr_unit.rr $(RR_MODEL_VECTORS)/.done
+
+run-rr_unit: build-rr_unit
 	set -o pipefail; $(RR_BUILD)/l384/Vtb_rr_unit +verilator+quiet \
 	  +rr=$(subst $(RR_SPACE),$(RR_COMMA),$(strip $(RR_CASES_L384))) +perf=$(RR_BUILD)/rr_perf.rr \
 	  | tee $(RR_BUILD)/l384.log
