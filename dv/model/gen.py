@@ -379,7 +379,8 @@ def build_bulk(vs):
                       blk="multiblock.blk", payload=payload)
 
     # throughput block
-    vs.channel_decode("throughput.vec", sized(J(tbs=8424, qm=2, report=1, early_term=0, max_iter=8), 0.85),
+    # rate 1/3 reaches column 67, so all 46 layers are active as in the throughput budget
+    vs.channel_decode("throughput.vec", sized(J(tbs=8424, qm=2, report=1, early_term=0, max_iter=8), 1 / 3),
                       "awgn", 5.0, 4000, blk="throughput.blk")
 
 

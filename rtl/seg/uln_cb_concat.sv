@@ -473,9 +473,6 @@ module uln_cb_concat
         if (m_cross) begin
           a_chunk <= merged;
           a_chunk_bytes <= CHUNK_BYTES_W'(SLICE_BYTES);
-          chunk_acc <= {1'b0, m_vec[2*SLICE_W-2:SLICE_W]};
-        end else begin
-          chunk_acc <= merged;
         end
       end else if (m_op.flush) begin
         // a stream that ended on a chunk boundary still sends one zero byte as its last
@@ -483,8 +480,18 @@ module uln_cb_concat
         a_chunk <= chunk_acc;
         a_chunk_bytes <= (m_fill == '0) ? CHUNK_BYTES_W'(1) :
             CHUNK_BYTES_W'(({1'b0, m_fill} + (FILL_W + 1)'(7)) >> 3);
-        chunk_acc <= '0;
-      end else if (m_op.kind == OP_JOB_END) begin
+      end
+    end
+  end
+
+  // the accumulator is ORed into, so it starts from zero after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_acc <= '0;
+    end else if (m_valid) begin
+      if (m_op.kind == OP_SLICE) begin
+        chunk_acc <= m_cross ? {1'b0, m_vec[2*SLICE_W-2:SLICE_W]} : merged;
+      end else if (m_op.flush || m_op.kind == OP_JOB_END) begin
         chunk_acc <= '0;
       end
     end
