@@ -65,6 +65,45 @@ runs it.
 
 ## Features
 
+- Eight descriptor rings with strict and weighted round-robin priority, job
+  slots, abort by queue and sequence number with a pending-abort table,
+  quiesce, a completion ring written only after every data write response,
+  and interrupt coalescing by count and timer.
+- A data mover per AXI4 512-bit master with unaligned start and end, bursts
+  split at 4 KB and 64 beats, up to 32 bursts outstanding per direction, and
+  error capture per job slot. An error response fails only its own job.
+- Segmentation parameters for both base graphs and every lifting size up to
+  ``LANES``, limited-buffer rate matching, descriptor validation.
+- LLR scaling with per-symbol CSI gain, de-interleaving, de-selection and
+  repetition accumulation at 64 LLRs per cycle, filler forcing on read.
+- A layered offset-min-sum decoder core with a generated schedule, column
+  scoreboard with write forwarding, early termination, iteration cap, retry
+  with a second offset on CB CRC failure, and CB CRC check.
+- Payload concatenation at any alignment with TB CRC check, and per-block
+  report words.
+- A kill (abort or bus error) flushes the job through every stage, and later
+  jobs continue.
+
+Not built yet: the encoder and rate matcher, the HARQ combiner and the HARQ
+lock, and the second decoder core. Jobs that ask for the encoder or for HARQ
+complete with status unsupported, and CAPABILITY reports them absent.
+
 ## Measured results
+
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Cycles per block, BG1, Zc 384, 46 layers, 8 iterations, early termination off, one core | 2,952 measured, 2,952 predicted by the code-table generator | at most 3,369 (2.5 payload bits per clock) | `make run-core_bg1_z384`, `make code-rom` |
+| Payload bits per clock per core on that block | 2.85 | 2.5 | `make run-core_bg1_z384` |
+| Model against py3gpp's default floating-point decoder (layered min-sum), BG1 A = 1,352, Zc 64, BPSK, 8 iterations, 1,000 blocks per point, Eb/N0 at FER 0.1, AWGN | model 1.71 dB, py3gpp 2.60 dB | model within 0.3 dB | `make fer` |
+| The same on fast Rayleigh fading with ideal CSI | model 4.57 dB, py3gpp 5.01 dB | model within 0.3 dB | `make fer` |
+| Two transmissions of one redundancy version against one, Eb/N0 -2 to 3 dB | never worse at any point | never worse | `make harq-gain` |
+| Input path, Zc 384, E = 25,344, Qm 1 | 449 cycles per block | under half a block time | `make run-rr_unit` |
+| Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
+| One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
+| Yosys elaboration of the 384-lane build | no latch, loop, undriven or multiply driven net (15 minutes) | clean | `make elab ELAB_LANES=384` |
+
+The model's error-rate figures assume the offsets tuned by `make model-tune`
+(BG1 offset 2, retry offset 3; BG2 offset 3, retry offset 2), which are also
+the reset values of OFFSET_BG1 and OFFSET_BG2.
 
 ## Known issues
