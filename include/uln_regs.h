@@ -104,6 +104,7 @@
 #define ULN_PENDING_ABORTS          4u
 #define ULN_PENDING_QUEUE_SHIFT     0
 #define ULN_PENDING_SEQ_SHIFT       16
+#define ULN_PENDING_VALID           (1u << 15)
 
 /* ring CTRL and STATUS */
 #define ULN_RING_CTRL_ENABLE        (1u << 0)

@@ -15,6 +15,9 @@ TB_AXI_CHK_FILES := $(if $(TB_DESIGN_AXI_CHK),$(if $(shell grep -ls uln_axi_chk.
 # the build under test has neither encoder nor HARQ combiner
 TB_PARAMS ?= -GJOB_SLOTS=8 -GENCODER_EN=0 -GHARQ_EN=0 -GRETRY_EN=1
 TB_SEED ?= 7
+
+# decoder cores the build reports in CAPABILITY (one instantiated today)
+TB_CORES ?= 1
 TB_CASES := dv/tests/cases
 TB_BULK := $(BUILD)/model/vectors
 
@@ -25,7 +28,7 @@ define tb_build
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) $(dir $@) \
 		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include -CFLAGS -O2 $(TB_DIR)/uln_tb.vlt \
-		-f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
+		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
 		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) > $(dir $@)build.log 2>&1 \
 		|| { tail -n 40 $(dir $@)build.log; exit 1; }
 endef
@@ -42,9 +45,9 @@ tb-build: $(TB_SMALL) $(TB_LARGE)
 # $(1) test, $(2) simulator, $(3) plusargs; passes only on exit 0 with PASS as the verdict
 define tb_run
 	@mkdir -p $(BUILD)/$(1)
-	@$(2) +verilator+seed+$(TB_SEED) +cases=$(TB_CASES) +bulk=$(TB_BULK) $(3) \
+	@$(2) +verilator+seed+$(TB_SEED) +cores=$(TB_CORES) +cases=$(TB_CASES) +bulk=$(TB_BULK) $(3) \
 		> $(BUILD)/$(1)/sim.log 2>&1; status=$$?; \
-	grep -E '^(throughput|abort race|vectors|backpressure|.*fetch order|.*cycles from the error)' \
+	grep -E '^(throughput|abort race|vectors|backpressure|irq|.*fetch order|.*cycles from the error)' \
 		$(BUILD)/$(1)/sim.log; \
 	if [ $$status -eq 0 ] && grep -qx PASS $(BUILD)/$(1)/sim.log; then \
 	  echo "PASS $(1)"; \

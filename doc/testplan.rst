@@ -1,0 +1,345 @@
+Test plan
+=========
+
+The top-level testbench drives ``uln_top`` through its ports alone. An
+AXI4-Lite driver programs the registers, a ring driver places descriptors and
+job buffers in a sparse memory, and an AXI4 memory model on each master serves
+the bursts. Every completion record is read back from memory and compared
+with the bit-true model's vector for that job. Descriptors and completion
+records are packed and unpacked by a DPI-C file that includes
+``include/uln_regs.h``, so the testbench uses the header's offsets and fields
+and cannot drift from them.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Function
+   * - top
+     - ``dv/tb/uln_tb_top.sv``
+     - clock, DUT, memory models, cycle watchdog, test selection by ``+test=``
+   * - memory model
+     - ``dv/tb/uln_tb_axi_mem.sv``, ``uln_tb_mem.svh``
+     - AXI4 slave over a sparse byte memory, one per master
+   * - register driver
+     - ``dv/tb/uln_tb_axil.svh``
+     - AXI4-Lite accesses with random phase order, reset with an access in the first cycle after it
+   * - vectors and jobs
+     - ``dv/tb/uln_tb_job.svh``
+     - vector file reader, job placement and expected results
+   * - environment
+     - ``dv/tb/uln_tb_env.svh``
+     - rings, descriptor posting, completion service, result checks
+   * - tests
+     - ``dv/tb/uln_tb_tests.svh``
+     - the test sequences below
+   * - protocol checkers
+     - ``dv/tb/uln_tb_axi_chk.sv``, ``uln_tb_axil_chk.sv``, ``uln_tb_bind.sv``
+     - concurrent SVA bound on the three AXI ports of ``uln_top``
+   * - DPI-C
+     - ``dv/tb/uln_tb_dpi.c``
+     - header constants, descriptor packing, record unpacking, vector parsing
+
+The memory model accepts each channel with a programmable ready
+probability and returns each burst after a random latency. Bursts of one ID
+return in order, bursts of different IDs return in any order, and read beats
+of different IDs interleave. An error rule selects bursts by direction,
+address range, ID and burst count and answers them with SLVERR or DECERR on
+every beat. A burst with an error response does not write memory. The model
+resets its ports with ``rst_n`` and keeps the memory contents. Unwritten
+memory reads as an address-dependent pattern.
+
+Buffers of each job are placed at random byte alignment in their own 64-byte
+lines, starting just below the 8 GB boundary so that addresses carry into
+the high word. Ring and completion ring bases are aligned as their registers
+require. Unused CSI and report addresses of a descriptor point at a guarded
+region.
+
+Checks on every test
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - completion match
+     - each record names an outstanding job by queue and sequence number, exactly once
+   * - record fields
+     - ring index, tag, and words 6 and 7 zero; CYCLES is not compared
+   * - decoded job
+     - STATUS, BLOCKS, BLOCKS_FAILED, TB_CRC_OK, RETRY_USED, HARQ_INVALID, ITER_MAX and ITER_TOTAL equal the vector, and every payload byte and report word equals the vector
+   * - job that did not decode
+     - expected status, BLOCKS either 0 or C (exactly C after a bus error), and BLOCKS_FAILED, TB_CRC_OK, ITER_MAX, ITER_TOTAL and HARQ_INVALID zero
+   * - build status
+     - a vector asking for a feature left out of the build, or for Zc above ``LANES``, is expected to complete unsupported or with a descriptor error, following the validation order
+   * - write strobes
+     - every strobed byte lies in an output buffer of a job in flight or in the completion ring
+   * - untouched buffers
+     - no burst reaches a line of a job that transfers no data, or of a job after its completion was read
+   * - HARQ master
+     - no burst on the HARQ master when ``HARQ_EN`` is 0
+   * - register responses
+     - every AXI4-Lite response is OKAY
+   * - watchdog
+     - the test ends within its cycle limit (``+cycles=``, 3,000,000 by default)
+   * - layouts
+     - at start, a descriptor packed through the header equals ``uln_desc_t`` of the shared package, and a ``uln_cpl_t`` record unpacks to the same fields through the header
+
+The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
+because the header's ``ULN_ENTRY_VALID`` is bit 31, which only fits
+HARQ_INV_ENTRY.
+
+The AXI4 checker holds these properties on both masters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``aw_hold``, ``w_hold``, ``ar_hold``
+     - valid stays high and the payload stable until ready
+   * - ``r_hold``, ``b_hold``
+     - the same for the memory model's responses
+   * - ``aw_form``, ``ar_form``
+     - INCR, 64-byte beats, at most 64 beats, 64-byte aligned address, ``cache`` 4'b0011, ``prot`` 3'b000
+   * - ``aw_4k``, ``ar_4k``
+     - no burst crosses a 4 KB boundary
+   * - ``aw_client``, ``ar_client``
+     - the ID belongs to a client of that direction (data reads 0 to 3, data writes 4 to 7, HARQ read 0, HARQ write 1)
+   * - ``reads_limit``, ``writes_limit``
+     - at most 32 bursts outstanding per direction
+   * - ``write_lengths``
+     - each write data burst has as many beats as its address burst, ``wlast`` on the last
+   * - ``r_expected``, ``b_expected``
+     - a response only for an open burst of its ID
+   * - ``quiet_in_reset``
+     - ``awvalid``, ``wvalid`` and ``arvalid`` are low at every edge after one where ``rst_n`` was sampled low
+
+The AXI4-Lite checker holds handshake stability on all five channels, OKAY
+responses, a write response only after both address and data were taken, read
+data only after an address, and ``awready``, ``wready``, ``arready``,
+``bvalid``, ``rvalid`` and ``irq`` low at every edge where ``rst_n`` is low
+and was already low at the edge before. Accesses may be taken again in the
+first cycle with ``rst_n`` high.
+When ``rtl/chk/uln_axi_chk.sv`` is present it is bound on both masters as well.
+
+Builds and running
+------------------
+
+Two Verilator models are built once each and run every test with plusargs:
+``build/tb_lanes32`` with ``LANES`` 32 and ``build/tb_lanes384`` with
+``LANES`` 384. Both have ``JOB_SLOTS`` 8, ``ENCODER_EN`` 0, ``HARQ_EN`` 0 and
+``RETRY_EN`` 1, matching the build under test. CAPABILITY must report
+``TB_CORES`` decoder cores, 1 for the current build, which instantiates one
+core. A test is run with
+``make run-tb_<name>`` and passes only when the simulator exits with 0 and
+prints ``PASS``. Its log is ``build/tb_<name>/sim.log``. Every run uses
+``+verilator+seed+7``.
+
+Vectors come from the bit-true model. The case set
+(``dv/tests/cases/lanes32.vec``, ``large.vec``, ``encode.vec``) is made by
+``make model-cases``, the bulk set (``random_lanes32.vec``, ``multiblock.vec``,
+``throughput.vec`` and others) by ``make vectors``. The test targets depend
+on these targets.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Stimulus and checks
+     - Cover points
+     - Covers
+   * - ``tb_regs``
+     - 32
+     - Reset value of every register. Field masks of every RW register, bits that read as zero, RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset after every RW register was written.
+     - write and read in one cycle
+     - register access types
+   * - ``tb_decode_one``
+     - 32
+     - One decode job end to end, then CONS, SEQ, CPL_PROD, IRQ_PENDING, IRQ_STATUS, STATUS.IDLE, and ``irq`` against IRQ_ENABLE.
+     - first completion
+     - first landing
+   * - ``tb_arbitration``
+     - 32
+     - Jobs posted on several rings with fetch disabled, then enabled. The descriptor reads must follow strict order, weighted round robin with weights 3, 1, 2, 0 (as 1) and 4, and two strict queues over weighted ones.
+     - weight 0, strict and weighted together
+     - arbitration rule
+   * - ``tb_backpressure``
+     - 32
+     - Every job of the case, bulk and bulk-encode sets over all eight rings of 8 entries (ring wrap), random ready at 60 percent on every channel, latency 1 to 48, interleaved read beats, reserved descriptor bits and address bits 63 to 48 set at random on half the jobs.
+     - interleaved R beats, out-of-order bursts, W before AW, ring wrap
+     - R10 (early-termination counts on noisy vectors)
+   * - ``tb_bus_error_fetch``
+     - 32
+     - SLVERR on the second descriptor of a ring, DECERR on another ring. FETCH_ERROR, the GLOBAL_ERROR queue bit, IRQ_STATUS.ERROR and ``irq`` are set, CONS and SEQ stay, other rings run, and ERROR cannot be cleared in IRQ_STATUS. Clearing FETCH_ERROR in the ring's STATUS clears the GLOBAL_ERROR bit and the other way round, and the ring resumes at the same descriptor.
+     - error on ID 0
+     - fetch error
+   * - ``tb_bus_error_job``
+     - 32
+     - One error response each on an LLR read, a CSI read, a payload write and a report write of a job with three jobs queued behind it and one on another ring, chosen by address, and one on the second LLR burst of a job chosen by ID and burst count. The job completes with bus error, the others match the model, and the time from the error to the record is printed and bounded by 50,000 cycles.
+     - error on IDs 1, 2, 4 and 6
+     - R1 (single-block jobs)
+   * - ``tb_bus_error_cpl``
+     - 32
+     - SLVERR on the second completion record. GLOBAL_ERROR bit 0 and ``irq`` are set, CPL_PROD stays at the failed record, no record is written for 20,000 cycles nor after the bit is cleared, and after a reset a new job completes.
+     - error on ID 7
+     - completion write error
+   * - ``tb_abort``
+     - 32
+     - Abort of a job while its input is read and of one while it decodes (killed, status aborted, later jobs match the model). Under QUIESCE, four aborts to unfetched jobs of one ring are pending and appear in PENDING_ABORT, a fifth is refused with the table full, and a repeated abort of a pending job still answers pending. Refused aborts of a completed job, a never-posted sequence number, an empty ring and a disabled ring. Pending-aborted jobs complete aborted without touching their buffers. Enabling a ring again empties its pending aborts, so the reused sequence number 0 decodes normally.
+     - each abort outcome, full table
+     - R5, R1 (abort)
+   * - ``tb_abort_race``
+     - 32
+     - 24 aborts swept in 8-cycle steps across a job's completion write. Killed or pending aborts must give status aborted, refused ones a model result, and no job gets two records.
+     - killed and refused in one sweep
+     - R5 (abort at the commit point)
+   * - ``tb_desc_error``
+     - 32
+     - Each descriptor error of the validation list (opcode, TBS 0, 28 and over 152 blocks, QM, MAX_ITER 0, G 0 and not a multiple of QM times layers, E of 2^20, LBRM with TBS_LBRM 0, Zc above ``LANES``), the check order (opcode before unsupported before field checks), unsupported encode and HARQ, and every case and encode vector that asks for a missing feature. None of these jobs touches its buffers, and a valid job after them decodes.
+     - every validation rule
+     - unsupported features, descriptor errors
+   * - ``tb_cpl_full``
+     - 32
+     - A completion ring of 4 holds 3 records while CPL_CONS is held back, CPL_PROD stays for 5,000 cycles, then each CONS step releases exactly one record. With CPL_CTRL.ENABLE clear no record is written until it is set again.
+     - full completion ring
+     - completion ring full and resumed
+   * - ``tb_irq``
+     - 32
+     - Count trigger at 3 (no ``irq`` after 2, ``irq`` within 8 cycles of the third record's response), IRQ_ENABLE masking, W1C clearing IRQ_PENDING, the count trigger firing when COAL_COUNT is lowered to IRQ_PENDING, timer trigger of 400 cycles alone (``irq`` 400 to 416 cycles after the oldest record's response, also with a second completion inside the window), and the count trigger with a long timer.
+     - count, timer, both
+     - interrupt coalescing
+   * - ``tb_quiesce_reset``
+     - 32
+     - QUIESCE under traffic: STATUS.IDLE and QUIESCED with no burst open at the memory, no fetch or burst for 3,000 cycles, every fetched job completed and no unfetched one. Clearing QUIESCE resumes. A second quiesce is followed by reset, reset values, and a new job.
+     - quiesce with jobs in slots
+     - R3 (quiesce then reset)
+   * - ``tb_reset_traffic``
+     - 32
+     - Reset while reads are open, and again in the middle of a write burst, with the memory model ports reset too. A read and a write in the first cycle after reset, reset values, no burst for 500 cycles, then new jobs complete.
+     - reset inside a write burst
+     - R3 (reset in mid-traffic)
+   * - ``tb_rand_init``
+     - 32
+     - Random initial state of every flop (``+verilator+rand+reset+2``), reset, reset values and two jobs.
+     - random initial state
+     - control state reset
+   * - ``tb_cases``
+     - 32
+     - Every job of ``lanes32.vec``.
+     -
+     - all case vectors
+   * - ``tb_corner_zc_min``
+     - 32
+     - Jobs with Zc 2.
+     -
+     - smallest lifting size
+   * - ``tb_corner_filler``
+     - 32
+     - Jobs with at least four columns of filler bits, among them BG2 with A of 104 and 168.
+     -
+     - maximum filler, R9
+   * - ``tb_corner_rv_mid``
+     - 32
+     - Jobs with RV 1, 2 or 3.
+     -
+     - redundancy version starting mid-buffer
+   * - ``tb_corner_saturated``
+     - 32
+     - Jobs whose LLRs are all 127, -127 or -128.
+     -
+     - all-saturated LLRs
+   * - ``tb_corner_first_sweep``
+     - 32
+     - Early-termination jobs that stop after the first sweep.
+     -
+     - termination in the first sweep
+   * - ``tb_corner_early_term``
+     - 32
+     - Early-termination jobs that stop later, including stops before a shorter layer.
+     -
+     - R7, R10
+   * - ``tb_corner_lbrm``
+     - 32
+     - Limited-buffer jobs on every RV.
+     -
+     - limited buffer
+   * - ``tb_corner_repetition``
+     - 32
+     - Jobs whose E exceeds the non-filler circular buffer, including +31 and -31 on alternate streams, each placed at LLR buffer alignments 0, 1, 33 and 63.
+     -
+     - repetition, R4
+   * - ``tb_corner_csi``
+     - 32
+     - CSI-mode jobs.
+     -
+     - CSI, R11 (CSI decode)
+   * - ``tb_corner_retry``
+     - 32
+     - Retry jobs, with and without offset overrides.
+     -
+     - retry with the second offset
+   * - ``tb_large``
+     - 384
+     - Every job of ``large.vec`` (Zc up to 384, Qm 1 at Zc 384, a BG1 block with an all-filler column, two blocks). The input rate of the largest job is printed.
+     -
+     - R6 (Qm 1 at Zc 384), R9 (BG1)
+   * - ``tb_multiblock``
+     - 384
+     - Every job of ``multiblock.vec`` (C of 2 to 4 on both base graphs).
+     -
+     - blocks on two cores in order
+   * - ``tb_kill_multiblock``
+     - 384
+     - A read error inside block 1 of a multi-block job, a payload write error, and an abort while a multi-block job decodes, each with every multi-block job queued behind it.
+     -
+     - R1 (multi-block)
+   * - ``tb_throughput``
+     - 384
+     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. The figure does not fail the test.
+     -
+     - R8, throughput target
+
+Coverage of findings
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Covered by
+   * - R1
+     - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock``
+   * - R2
+     - not covered, because the build under test has no HARQ combiner
+   * - R3
+     - ``tb_quiesce_reset``, ``tb_reset_traffic``
+   * - R4
+     - ``tb_corner_repetition``
+   * - R5
+     - ``tb_abort``, ``tb_abort_race``
+   * - R6
+     - ``tb_large`` (Qm 1 at Zc 384); no vector has QPSK repetition at Zc 384
+   * - R7
+     - ``tb_corner_early_term``, ``tb_corner_retry``
+   * - R8
+     - ``tb_throughput``; the comparison with the schedule generator's prediction is not made here
+   * - R9
+     - ``tb_corner_filler``, ``tb_large``
+   * - R10
+     - ``tb_corner_early_term``, ``tb_backpressure``
+   * - R11
+     - ``tb_corner_csi``; fill time is printed by the vector tests but no vector has E of 25,344 or 64,000
+
+The requirement's corner case of an abort while HARQ write-back is in flight
+needs the HARQ combiner and has no test in this build. A redundancy version
+starting mid-buffer is tested without a soft buffer.

@@ -1,0 +1,642 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "uln_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef struct {
+  const char *name;
+  uint32_t value;
+} named_value_t;
+
+#define NAMED(x) {#x, (uint32_t)(x)}
+
+static const named_value_t constants[] = {
+    NAMED(ULN_REG_VERSION),
+    NAMED(ULN_REG_CAPABILITY),
+    NAMED(ULN_REG_CONTROL),
+    NAMED(ULN_REG_STATUS),
+    NAMED(ULN_REG_GLOBAL_ERROR),
+    NAMED(ULN_REG_ARB_MODE),
+    NAMED(ULN_REG_ARB_WEIGHT_LO),
+    NAMED(ULN_REG_ARB_WEIGHT_HI),
+    NAMED(ULN_REG_OFFSET_BG1),
+    NAMED(ULN_REG_OFFSET_BG2),
+    NAMED(ULN_REG_ABORT),
+    NAMED(ULN_REG_ABORT_STATUS),
+    NAMED(ULN_REG_IRQ_STATUS),
+    NAMED(ULN_REG_IRQ_ENABLE),
+    NAMED(ULN_REG_COAL_COUNT),
+    NAMED(ULN_REG_COAL_TIMER),
+    NAMED(ULN_REG_IRQ_PENDING),
+    NAMED(ULN_REG_HARQ_BASE_LO),
+    NAMED(ULN_REG_HARQ_BASE_HI),
+    NAMED(ULN_REG_HARQ_STRIDE),
+    NAMED(ULN_REG_HARQ_INV_STATUS),
+    NAMED(ULN_REG_HARQ_INV_CLEAR),
+    NAMED(ULN_NUM_QUEUES),
+    NAMED(ULN_RING_BASE_LO),
+    NAMED(ULN_RING_BASE_HI),
+    NAMED(ULN_RING_SIZE),
+    NAMED(ULN_RING_PROD),
+    NAMED(ULN_RING_CONS),
+    NAMED(ULN_RING_CTRL),
+    NAMED(ULN_RING_STATUS),
+    NAMED(ULN_RING_SEQ),
+    NAMED(ULN_REG_CPL_BASE_LO),
+    NAMED(ULN_REG_CPL_BASE_HI),
+    NAMED(ULN_REG_CPL_SIZE),
+    NAMED(ULN_REG_CPL_PROD),
+    NAMED(ULN_REG_CPL_CONS),
+    NAMED(ULN_REG_CPL_CTRL),
+    NAMED(ULN_VERSION_VALUE),
+    NAMED(ULN_CAP_LANES_MASK),
+    NAMED(ULN_CAP_ENCODER),
+    NAMED(ULN_CAP_HARQ),
+    NAMED(ULN_CAP_RETRY),
+    NAMED(ULN_CAP_SLOTS_SHIFT),
+    NAMED(ULN_CAP_SLOTS_MASK),
+    NAMED(ULN_CAP_CORES_SHIFT),
+    NAMED(ULN_CAP_CORES_MASK),
+    NAMED(ULN_CONTROL_ENABLE),
+    NAMED(ULN_CONTROL_QUIESCE),
+    NAMED(ULN_STATUS_IDLE),
+    NAMED(ULN_STATUS_QUIESCED),
+    NAMED(ULN_GERR_CPL_WRITE),
+    NAMED(ULN_GERR_HARQ_INV_FULL),
+    NAMED(ULN_GERR_QUEUE_SHIFT),
+    NAMED(ULN_GERR_QUEUE_MASK),
+    NAMED(ULN_OFFSET_DEFAULT_SHIFT),
+    NAMED(ULN_OFFSET_RETRY_SHIFT),
+    NAMED(ULN_OFFSET_MASK),
+    NAMED(ULN_ABORT_QUEUE_SHIFT),
+    NAMED(ULN_ABORT_SEQ_SHIFT),
+    NAMED(ULN_ABORT_OUTCOME_MASK),
+    NAMED(ULN_ABORT_NONE),
+    NAMED(ULN_ABORT_KILLED),
+    NAMED(ULN_ABORT_PENDING),
+    NAMED(ULN_ABORT_REFUSED),
+    NAMED(ULN_IRQ_COMPLETION),
+    NAMED(ULN_IRQ_ERROR),
+    NAMED(ULN_IRQ_HARQ_INV_FULL),
+    NAMED(ULN_HARQ_INV_COUNT_MASK),
+    NAMED(ULN_HARQ_INV_FULL),
+    NAMED(ULN_HARQ_INV_ENTRIES),
+    NAMED(ULN_ENTRY_VALID),
+    NAMED(ULN_PENDING_ABORTS),
+    NAMED(ULN_PENDING_QUEUE_SHIFT),
+    NAMED(ULN_PENDING_SEQ_SHIFT),
+    NAMED(ULN_RING_CTRL_ENABLE),
+    NAMED(ULN_RING_STATUS_FETCH_ERROR),
+    NAMED(ULN_DESC_BYTES),
+    NAMED(ULN_OP_DECODE),
+    NAMED(ULN_OP_ENCODE),
+    NAMED(ULN_CPL_BYTES),
+    NAMED(ULN_ST_OK),
+    NAMED(ULN_ST_TB_CRC_FAIL),
+    NAMED(ULN_ST_DESC_ERROR),
+    NAMED(ULN_ST_UNSUPPORTED),
+    NAMED(ULN_ST_BUS_ERROR),
+    NAMED(ULN_ST_ABORTED),
+    NAMED(ULN_ST_HARQ_INVALID),
+    NAMED(ULN_REPORT_BYTES),
+};
+
+int uln_tb_const(const char *name) {
+  for (size_t i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {
+    if (strcmp(constants[i].name, name) == 0) return (int)constants[i].value;
+  }
+  fprintf(stderr, "uln_tb_dpi: no constant %s in the register header\n", name);
+  return -1;
+}
+
+int uln_tb_ring_reg(int ring, int field) { return (int)(ULN_REG_RING((unsigned)ring) + (unsigned)field); }
+
+int uln_tb_harq_inv_entry_reg(int index) { return (int)ULN_REG_HARQ_INV_ENTRY((unsigned)index); }
+
+int uln_tb_pending_abort_reg(int index) { return (int)ULN_REG_PENDING_ABORT((unsigned)index); }
+
+/* descriptor fields, in header terms: word, shift and mask */
+typedef struct {
+  const char *name;
+  int word;
+  int shift;
+  uint32_t mask;
+  int bias;
+} desc_field_t;
+
+static const desc_field_t desc_fields[] = {
+    {"opcode", 0, ULN_D0_OPCODE_SHIFT, ULN_D0_OPCODE_MASK, 0},
+    {"bg2", 0, 4, ULN_D0_BG2 >> 4, 0},
+    {"rv", 0, ULN_D0_RV_SHIFT, ULN_D0_RV_MASK, 0},
+    {"qm", 0, ULN_D0_QM_SHIFT, ULN_D0_QM_MASK, 0},
+    {"layers", 0, ULN_D0_LAYERS_SHIFT, ULN_D0_LAYERS_MASK, 1},
+    {"early_term", 0, 16, ULN_D0_EARLY_TERM >> 16, 0},
+    {"retry", 0, 17, ULN_D0_RETRY >> 17, 0},
+    {"csi", 0, 18, ULN_D0_CSI >> 18, 0},
+    {"harq", 0, 19, ULN_D0_HARQ >> 19, 0},
+    {"harq_first", 0, 20, ULN_D0_HARQ_FIRST >> 20, 0},
+    {"report", 0, 21, ULN_D0_REPORT >> 21, 0},
+    {"offset_override", 0, 22, ULN_D0_OFFSET_OVERRIDE >> 22, 0},
+    {"retry_offset_override", 0, 23, ULN_D0_RETRY_OFFSET_OVERRIDE >> 23, 0},
+    {"lbrm", 0, 24, ULN_D0_LBRM >> 24, 0},
+    {"tag", 1, 0, 0xFFFFFFFFu, 0},
+    {"tbs", 2, 0, 0xFFFFFFFFu, 0},
+    {"g", 3, 0, 0xFFFFFFFFu, 0},
+    {"max_iter", 4, ULN_D4_MAX_ITER_SHIFT, ULN_D4_MAX_ITER_MASK, 0},
+    {"offset", 4, ULN_D4_OFFSET_SHIFT, ULN_OFFSET_MASK, 0},
+    {"retry_offset", 4, ULN_D4_RETRY_OFFSET_SHIFT, ULN_OFFSET_MASK, 0},
+    {"scale", 5, ULN_D5_SCALE_SHIFT, ULN_D5_SCALE_MASK, 0},
+    {"harq_pid", 5, ULN_D5_HARQ_PID_SHIFT, 0xFFFFu, 0},
+    {"tbs_lbrm", 6, 0, 0xFFFFFFFFu, 0},
+};
+
+#define DESC_FIELDS (sizeof(desc_fields) / sizeof(desc_fields[0]))
+
+static uint32_t desc_words[8];
+static uint64_t desc_addr[4];
+
+static const char *const addr_names[4] = {"in_addr", "out_addr", "csi_addr",
+                                          "report_addr"};
+
+void uln_tb_desc_clear(void) {
+  memset(desc_words, 0, sizeof(desc_words));
+  memset(desc_addr, 0, sizeof(desc_addr));
+}
+
+/* returns 0, or -1 for an unknown field, or -2 when the value does not fit */
+int uln_tb_desc_set(const char *name, long long value) {
+  for (int i = 0; i < 4; i++) {
+    if (strcmp(addr_names[i], name) == 0) {
+      desc_addr[i] = (uint64_t)value;
+      return 0;
+    }
+  }
+  for (size_t i = 0; i < DESC_FIELDS; i++) {
+    const desc_field_t *f = &desc_fields[i];
+    if (strcmp(f->name, name) != 0) continue;
+    long long raw = value - f->bias;
+    if (raw < 0 || (unsigned long long)raw > f->mask) return -2;
+    desc_words[f->word] &= ~(f->mask << f->shift);
+    desc_words[f->word] |= ((uint32_t)raw & f->mask) << f->shift;
+    return 0;
+  }
+  return -1;
+}
+
+/* fill every bit the header leaves undefined, and address bits 63 to 48 */
+void uln_tb_desc_noise(int seed) {
+  uint32_t state = (uint32_t)seed * 2654435761u + 1u;
+  uint32_t used[8] = {0};
+  for (size_t i = 0; i < DESC_FIELDS; i++) {
+    used[desc_fields[i].word] |= desc_fields[i].mask << desc_fields[i].shift;
+  }
+  for (int w = 0; w < 8; w++) {
+    state = state * 1664525u + 1013904223u;
+    desc_words[w] |= state & ~used[w];
+  }
+  for (int a = 0; a < 4; a++) {
+    state = state * 1664525u + 1013904223u;
+    desc_addr[a] = (desc_addr[a] & 0x0000FFFFFFFFFFFFull) |
+                   ((uint64_t)(state >> 16) << 48);
+  }
+}
+
+static void put_le32(unsigned char *p, uint32_t v) {
+  for (int i = 0; i < 4; i++) p[i] = (unsigned char)(v >> (8 * i));
+}
+
+static uint32_t get_le32(const unsigned char *p) {
+  return (uint32_t)p[0] | ((uint32_t)p[1] << 8) | ((uint32_t)p[2] << 16) |
+         ((uint32_t)p[3] << 24);
+}
+
+void uln_tb_desc_bytes(unsigned char *data) {
+  uln_desc_t d;
+  memset(&d, 0, sizeof(d));
+  d.control = desc_words[0];
+  d.tag = desc_words[1];
+  d.tbs = desc_words[2];
+  d.g = desc_words[3];
+  d.iter_offset = desc_words[4];
+  d.scale_pid = desc_words[5];
+  d.tbs_lbrm = desc_words[6];
+  d.reserved7 = desc_words[7];
+  d.in_addr = desc_addr[0];
+  d.out_addr = desc_addr[1];
+  d.csi_addr = desc_addr[2];
+  d.report_addr = desc_addr[3];
+
+  /* serialize member by member so the layout does not rest on host endianness */
+  const uint32_t words[8] = {d.control,     d.tag,       d.tbs,
+                             d.g,           d.iter_offset, d.scale_pid,
+                             d.tbs_lbrm,    d.reserved7};
+  for (int w = 0; w < 8; w++) put_le32(data + 4 * w, words[w]);
+  const uint64_t addrs[4] = {d.in_addr, d.out_addr, d.csi_addr, d.report_addr};
+  for (int a = 0; a < 4; a++) {
+    put_le32(data + 32 + 8 * a, (uint32_t)addrs[a]);
+    put_le32(data + 36 + 8 * a, (uint32_t)(addrs[a] >> 32));
+  }
+}
+
+/* completion record fields, from the 32 bytes in memory */
+long long uln_tb_cpl_field(const unsigned char *rec, const char *name) {
+  uln_cpl_t c;
+  c.tag = get_le32(rec + 0);
+  c.queue_status = get_le32(rec + 4);
+  c.seq_blocks = get_le32(rec + 8);
+  c.flags = get_le32(rec + 12);
+  c.iter_total = get_le32(rec + 16);
+  c.cycles = get_le32(rec + 20);
+  c.reserved6 = get_le32(rec + 24);
+  c.reserved7 = get_le32(rec + 28);
+
+  if (!strcmp(name, "tag")) return c.tag;
+  if (!strcmp(name, "queue")) return (c.queue_status >> ULN_C1_QUEUE_SHIFT) & ULN_C1_QUEUE_MASK;
+  if (!strcmp(name, "status")) return (c.queue_status >> ULN_C1_STATUS_SHIFT) & ULN_C1_STATUS_MASK;
+  if (!strcmp(name, "ring_index")) return (c.queue_status >> ULN_C1_INDEX_SHIFT) & 0xFFFFu;
+  if (!strcmp(name, "word1_reserved")) {
+    uint32_t used = (ULN_C1_QUEUE_MASK << ULN_C1_QUEUE_SHIFT) |
+                    (ULN_C1_STATUS_MASK << ULN_C1_STATUS_SHIFT) |
+                    (0xFFFFu << ULN_C1_INDEX_SHIFT);
+    return c.queue_status & ~used;
+  }
+  if (!strcmp(name, "seq")) return (c.seq_blocks >> ULN_C2_SEQ_SHIFT) & 0xFFFFu;
+  if (!strcmp(name, "blocks")) return (c.seq_blocks >> ULN_C2_BLOCKS_SHIFT) & 0xFFu;
+  if (!strcmp(name, "blocks_failed")) return (c.seq_blocks >> ULN_C2_FAILED_SHIFT) & 0xFFu;
+  if (!strcmp(name, "tb_crc_ok")) return (c.flags & ULN_C3_TB_CRC_OK) != 0;
+  if (!strcmp(name, "harq_invalid")) return (c.flags & ULN_C3_HARQ_INVALID) != 0;
+  if (!strcmp(name, "retry_used")) return (c.flags & ULN_C3_RETRY_USED) != 0;
+  if (!strcmp(name, "iter_max")) return (c.flags >> ULN_C3_ITER_MAX_SHIFT) & 0xFFu;
+  if (!strcmp(name, "word3_reserved")) {
+    uint32_t used = ULN_C3_TB_CRC_OK | ULN_C3_HARQ_INVALID | ULN_C3_RETRY_USED |
+                    (0xFFu << ULN_C3_ITER_MAX_SHIFT);
+    return c.flags & ~used;
+  }
+  if (!strcmp(name, "iter_total")) return c.iter_total;
+  if (!strcmp(name, "cycles")) return c.cycles;
+  if (!strcmp(name, "word6")) return c.reserved6;
+  if (!strcmp(name, "word7")) return c.reserved7;
+  fprintf(stderr, "uln_tb_dpi: no completion field %s\n", name);
+  return -1;
+}
+
+long long uln_tb_report_field(unsigned int word, const char *name) {
+  if (!strcmp(name, "iterations")) return word & ULN_R_ITER_MASK;
+  if (!strcmp(name, "syndrome_ok")) return (word & ULN_R_SYNDROME_OK) != 0;
+  if (!strcmp(name, "crc_ok")) return (word & ULN_R_CRC_OK) != 0;
+  if (!strcmp(name, "retried")) return (word & ULN_R_RETRIED) != 0;
+  fprintf(stderr, "uln_tb_dpi: no report field %s\n", name);
+  return -1;
+}
+
+/* segmentation of TS 38.212 clause 5.2.2, enough to size buffers and find Zc */
+static int lifting_size(int kb, int k_prime) {
+  static const int set_base[8] = {2, 3, 5, 7, 9, 11, 13, 15};
+  int best = 0;
+  for (int s = 0; s < 8; s++) {
+    for (int z = set_base[s]; z <= 384; z *= 2) {
+      if (kb * z >= k_prime && (best == 0 || z < best)) best = z;
+    }
+  }
+  return best;
+}
+
+/* what is "c", "k_prime", "zc" or "k"; zero when the payload cannot be segmented */
+long long uln_tb_segment(long long tbs, int bg2, const char *what) {
+  if (tbs <= 0) return 0;
+  long long crc = tbs > 3824 ? 24 : 16;
+  long long b = tbs + crc;
+  long long kcb = bg2 ? 3840 : 8448;
+  long long c, b_prime;
+  if (b <= kcb) {
+    c = 1;
+    b_prime = b;
+  } else {
+    c = (b + (kcb - 24) - 1) / (kcb - 24);
+    b_prime = b + 24 * c;
+  }
+  long long k_prime = (b_prime + c - 1) / c;
+  int kb;
+  if (!bg2) {
+    kb = 22;
+  } else if (b > 640) {
+    kb = 10;
+  } else if (b > 560) {
+    kb = 9;
+  } else if (b > 192) {
+    kb = 8;
+  } else {
+    kb = 6;
+  }
+  int zc = lifting_size(kb, (int)k_prime);
+  if (!strcmp(what, "c")) return c;
+  if (!strcmp(what, "k_prime")) return k_prime;
+  if (!strcmp(what, "zc")) return zc;
+  if (!strcmp(what, "k")) return (long long)(bg2 ? 10 : 22) * zc;
+  fprintf(stderr, "uln_tb_dpi: no segmentation value %s\n", what);
+  return -1;
+}
+
+/* vector files from the bit-true model */
+enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_KINDS };
+
+static const char *const job_keys[] = {
+    "queue",  "op",        "bg2",        "rv",       "qm",
+    "layers", "early_term", "retry",     "csi",      "harq",
+    "harq_first", "report", "offset_override", "offset",
+    "retry_offset_override", "retry_offset", "lbrm", "tbs_lbrm",
+    "max_iter", "scale",   "harq_pid",   "tag",      "tbs",
+    "g"};
+#define JOB_KEYS (sizeof(job_keys) / sizeof(job_keys[0]))
+
+static const char *const default_keys[] = {"offset_bg1", "retry_offset_bg1",
+                                           "offset_bg2", "retry_offset_bg2"};
+#define DEFAULT_KEYS 4
+
+static const char *const cpl_keys[] = {"status",    "blocks",     "blocks_failed",
+                                       "tb_crc_ok", "retry_used", "harq_invalid",
+                                       "iter_max",  "iter_total"};
+#define CPL_KEYS 8
+
+typedef struct {
+  long long job[JOB_KEYS];
+  long long defaults[DEFAULT_KEYS];
+  long long cpl[CPL_KEYS];
+  int have_cpl;
+  unsigned char *data[VEC_KINDS];
+  int len[VEC_KINDS];
+  int cap[VEC_KINDS];
+  char source[512];
+} vec_job_t;
+
+static vec_job_t *jobs;
+static int job_count;
+static int job_cap;
+static char vec_error[1024];
+
+static void append(vec_job_t *j, int kind, unsigned int value, int width) {
+  if (j->len[kind] + width > j->cap[kind]) {
+    int cap = j->cap[kind] ? 2 * j->cap[kind] : 4096;
+    while (cap < j->len[kind] + width) cap *= 2;
+    j->data[kind] = (unsigned char *)realloc(j->data[kind], (size_t)cap);
+    j->cap[kind] = cap;
+  }
+  for (int i = 0; i < width; i++) {
+    j->data[kind][j->len[kind]++] = (unsigned char)(value >> (8 * i));
+  }
+}
+
+static int key_index(const char *const *keys, int count, const char *key) {
+  for (int i = 0; i < count; i++) {
+    if (!strcmp(keys[i], key)) return i;
+  }
+  return -1;
+}
+
+/* parse "k=v k=v"; every key must be known and appear once */
+static int parse_pairs(char *text, const char *const *keys, int count,
+                       long long *values, const char *where) {
+  int seen[64] = {0};
+  char *save = NULL;
+  for (char *tok = strtok_r(text, " \t\r\n", &save); tok;
+       tok = strtok_r(NULL, " \t\r\n", &save)) {
+    char *eq = strchr(tok, '=');
+    if (!eq) {
+      snprintf(vec_error, sizeof(vec_error), "%s: malformed pair '%s'", where, tok);
+      return -1;
+    }
+    *eq = 0;
+    int k = key_index(keys, count, tok);
+    if (k < 0) {
+      snprintf(vec_error, sizeof(vec_error), "%s: unknown key '%s'", where, tok);
+      return -1;
+    }
+    char *end = NULL;
+    values[k] = strtoll(eq + 1, &end, 0);
+    if (end == eq + 1 || *end) {
+      snprintf(vec_error, sizeof(vec_error), "%s: bad value for '%s'", where, tok);
+      return -1;
+    }
+    seen[k] = 1;
+  }
+  for (int k = 0; k < count; k++) {
+    if (!seen[k]) {
+      snprintf(vec_error, sizeof(vec_error), "%s: missing key '%s'", where, keys[k]);
+      return -1;
+    }
+  }
+  return 0;
+}
+
+static int hex_digit(int ch) {
+  if (ch >= '0' && ch <= '9') return ch - '0';
+  if (ch >= 'a' && ch <= 'f') return ch - 'a' + 10;
+  if (ch >= 'A' && ch <= 'F') return ch - 'A' + 10;
+  return -1;
+}
+
+static int parse_hex_bytes(vec_job_t *j, int kind, const char *text, const char *where) {
+  int nibbles = 0;
+  int value = 0;
+  for (const char *p = text; *p; p++) {
+    if (*p == ' ' || *p == '\t' || *p == '\r' || *p == '\n') continue;
+    int d = hex_digit(*p);
+    if (d < 0) {
+      snprintf(vec_error, sizeof(vec_error), "%s: bad hex digit", where);
+      return -1;
+    }
+    value = (value << 4) | d;
+    if (++nibbles == 2) {
+      append(j, kind, (unsigned int)value, 1);
+      nibbles = 0;
+      value = 0;
+    }
+  }
+  if (nibbles) {
+    snprintf(vec_error, sizeof(vec_error), "%s: odd number of hex digits", where);
+    return -1;
+  }
+  return 0;
+}
+
+static int parse_words(vec_job_t *j, char *text, const char *where) {
+  char *save = NULL;
+  for (char *tok = strtok_r(text, " \t\r\n", &save); tok;
+       tok = strtok_r(NULL, " \t\r\n", &save)) {
+    char *end = NULL;
+    unsigned long v = strtoul(tok, &end, 16);
+    if (strlen(tok) != 8 || *end) {
+      snprintf(vec_error, sizeof(vec_error), "%s: report word '%s' is not 8 hex digits",
+               where, tok);
+      return -1;
+    }
+    append(j, VEC_REPORT, (unsigned int)v, 4);
+  }
+  return 0;
+}
+
+/* appends the file's jobs; returns how many, or -1 with uln_tb_vec_error set */
+int uln_tb_vec_load(const char *path) {
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    snprintf(vec_error, sizeof(vec_error), "cannot open %s", path);
+    return -1;
+  }
+  size_t line_cap = 1 << 16;
+  char *line = (char *)malloc(line_cap);
+  char where[600];
+  long long defaults[DEFAULT_KEYS];
+  int have_defaults = 0;
+  int header_seen = 0;
+  vec_job_t *cur = NULL;
+  int loaded = 0;
+  int line_no = 0;
+  int status = 0;
+
+  while (fgets(line, (int)line_cap, f)) {
+    line_no++;
+    size_t n = strlen(line);
+    while (n == line_cap - 1 && line[n - 1] != '\n') {
+      line_cap *= 2;
+      line = (char *)realloc(line, line_cap);
+      if (!fgets(line + n, (int)(line_cap - n), f)) break;
+      n = strlen(line);
+    }
+    snprintf(where, sizeof(where), "%s:%d", path, line_no);
+    char *p = line;
+    while (*p == ' ' || *p == '\t') p++;
+    if (*p == '\n' || *p == '\r' || *p == 0) continue;
+    if (*p == '#') {
+      header_seen = 1;
+      continue;
+    }
+    char *rest = p;
+    while (*rest && *rest != ' ' && *rest != '\t' && *rest != '\n' && *rest != '\r') rest++;
+    char word[32];
+    size_t wlen = (size_t)(rest - p);
+    if (wlen >= sizeof(word)) wlen = sizeof(word) - 1;
+    memcpy(word, p, wlen);
+    word[wlen] = 0;
+
+    if (!strcmp(word, "defaults")) {
+      if (parse_pairs(rest, default_keys, DEFAULT_KEYS, defaults, where)) goto fail;
+      have_defaults = 1;
+    } else if (!strcmp(word, "job")) {
+      if (cur) {
+        snprintf(vec_error, sizeof(vec_error), "%s: job without end", where);
+        goto fail;
+      }
+      if (!have_defaults) {
+        snprintf(vec_error, sizeof(vec_error), "%s: job before the defaults line", where);
+        goto fail;
+      }
+      if (job_count == job_cap) {
+        job_cap = job_cap ? 2 * job_cap : 64;
+        jobs = (vec_job_t *)realloc(jobs, (size_t)job_cap * sizeof(vec_job_t));
+      }
+      cur = &jobs[job_count];
+      memset(cur, 0, sizeof(*cur));
+      memcpy(cur->defaults, defaults, sizeof(defaults));
+      snprintf(cur->source, sizeof(cur->source), "%s", where);
+      if (parse_pairs(rest, job_keys, JOB_KEYS, cur->job, where)) goto fail;
+    } else if (!cur) {
+      snprintf(vec_error, sizeof(vec_error), "%s: '%s' outside a job", where, word);
+      goto fail;
+    } else if (!strcmp(word, "llr")) {
+      if (parse_hex_bytes(cur, VEC_LLR, rest, where)) goto fail;
+    } else if (!strcmp(word, "csi")) {
+      if (parse_hex_bytes(cur, VEC_CSI, rest, where)) goto fail;
+    } else if (!strcmp(word, "exp_payload")) {
+      if (parse_hex_bytes(cur, VEC_PAYLOAD, rest, where)) goto fail;
+    } else if (!strcmp(word, "exp_report")) {
+      if (parse_words(cur, rest, where)) goto fail;
+    } else if (!strcmp(word, "exp_cpl")) {
+      if (parse_pairs(rest, cpl_keys, CPL_KEYS, cur->cpl, where)) goto fail;
+      cur->have_cpl = 1;
+    } else if (!strcmp(word, "end")) {
+      if (!cur->have_cpl) {
+        snprintf(vec_error, sizeof(vec_error), "%s: job without exp_cpl", where);
+        goto fail;
+      }
+      job_count++;
+      loaded++;
+      cur = NULL;
+    } else {
+      snprintf(vec_error, sizeof(vec_error), "%s: unknown line '%s'", where, word);
+      goto fail;
+    }
+  }
+  if (cur) {
+    snprintf(vec_error, sizeof(vec_error), "%s: file ends inside a job", path);
+    goto fail;
+  }
+  if (!header_seen) {
+    snprintf(vec_error, sizeof(vec_error), "%s: no generator line", path);
+    goto fail;
+  }
+  status = loaded;
+  goto done;
+fail:
+  status = -1;
+done:
+  free(line);
+  fclose(f);
+  return status;
+}
+
+const char *uln_tb_vec_error(void) { return vec_error; }
+
+int uln_tb_vec_count(void) { return job_count; }
+
+const char *uln_tb_vec_source(int job) {
+  if (job < 0 || job >= job_count) return "";
+  return jobs[job].source;
+}
+
+/* job keys, "defaults.<key>" and "exp.<key>" */
+long long uln_tb_vec_field(int job, const char *name) {
+  if (job < 0 || job >= job_count) return -1;
+  const vec_job_t *j = &jobs[job];
+  int k;
+  if (!strncmp(name, "defaults.", 9)) {
+    k = key_index(default_keys, DEFAULT_KEYS, name + 9);
+    if (k >= 0) return j->defaults[k];
+  } else if (!strncmp(name, "exp.", 4)) {
+    k = key_index(cpl_keys, CPL_KEYS, name + 4);
+    if (k >= 0) return j->cpl[k];
+  } else {
+    k = key_index(job_keys, (int)JOB_KEYS, name);
+    if (k >= 0) return j->job[k];
+  }
+  fprintf(stderr, "uln_tb_dpi: no vector field %s\n", name);
+  return -1;
+}
+
+/* length in bytes; kind 0 llr, 1 csi, 2 expected payload, 3 expected reports */
+int uln_tb_vec_len(int job, int kind) {
+  if (job < 0 || job >= job_count || kind < 0 || kind >= VEC_KINDS) return -1;
+  return jobs[job].len[kind];
+}
+
+int uln_tb_vec_byte(int job, int kind, int index) {
+  if (job < 0 || job >= job_count || kind < 0 || kind >= VEC_KINDS) return -1;
+  if (index < 0 || index >= jobs[job].len[kind]) return -1;
+  return jobs[job].data[kind][index];
+}
+
+void uln_tb_exit(int code) {
+  fflush(stdout);
+  fflush(stderr);
+  exit(code);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,191 @@
+// one job of a vector file
+class uln_tb_vec;
+  static
+  string
+  job_keys[] = '{
+      "queue",
+      "op",
+      "bg2",
+      "rv",
+      "qm",
+      "layers",
+      "early_term",
+      "retry",
+      "csi",
+      "harq",
+      "harq_first",
+      "report",
+      "offset_override",
+      "offset",
+      "retry_offset_override",
+      "retry_offset",
+      "lbrm",
+      "tbs_lbrm",
+      "max_iter",
+      "scale",
+      "harq_pid",
+      "tag",
+      "tbs",
+      "g"
+  };
+  static
+  string
+  default_keys[] = '{"offset_bg1", "retry_offset_bg1", "offset_bg2", "retry_offset_bg2"};
+  static
+  string
+  cpl_keys[] = '{
+      "status",
+      "blocks",
+      "blocks_failed",
+      "tb_crc_ok",
+      "retry_used",
+      "harq_invalid",
+      "iter_max",
+      "iter_total"
+  };
+
+  int index;
+  string source;
+  longint field[string];
+  longint defaults[string];
+  longint expected[string];
+  byte unsigned llr[];
+  byte unsigned csi[];
+  byte unsigned payload[];
+  byte unsigned report[];
+
+  // segmentation
+  int c;
+  int zc;
+  int k_prime;
+  int k;
+
+  function new(int index);
+    this.index = index;
+    source = uln_tb_vec_source(index);
+    foreach (job_keys[i]) field[job_keys[i]] = uln_tb_vec_field(index, job_keys[i]);
+    foreach (default_keys[i]) begin
+      defaults[default_keys[i]] = uln_tb_vec_field(index, {"defaults.", default_keys[i]});
+    end
+    foreach (cpl_keys[i]) expected[cpl_keys[i]] = uln_tb_vec_field(index, {"exp.", cpl_keys[i]});
+    copy_bytes(0, llr);
+    copy_bytes(1, csi);
+    copy_bytes(2, payload);
+    copy_bytes(3, report);
+    c = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "c"));
+    zc = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "zc"));
+    k_prime = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "k_prime"));
+    k = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "k"));
+  endfunction
+
+  function void copy_bytes(int kind, ref byte unsigned data[]);
+    data = new[uln_tb_vec_len(index, kind)];
+    foreach (data[i]) data[i] = byte'(uln_tb_vec_byte(index, kind, i));
+  endfunction
+
+  function longint get(string key);
+    if (!field.exists(key)) $fatal(1, "vector field %s unknown", key);
+    return field[key];
+  endfunction
+
+  function int filler();
+    return k - k_prime;
+  endfunction
+
+  function int n_cb();
+    int n = (field["bg2"] != 0 ? 50 : 66) * zc;
+    longint limited;
+    if (field["lbrm"] == 0) return n;
+    limited = (3 * field["tbs_lbrm"]) / (2 * c);
+    return limited < n ? int'(limited) : n;
+  endfunction
+
+  // largest E over the blocks exceeds the non-filler positions of the circular buffer
+  function bit repeats();
+    longint unit = field["qm"] * field["layers"];
+    longint e_max = unit * ((field["g"] / unit + c - 1) / c);
+    return e_max > n_cb() - filler();
+  endfunction
+
+  function bit saturated();
+    foreach (llr[i]) begin
+      if (!(llr[i] inside {8'h7F, 8'h81, 8'h80})) return 0;
+    end
+    return llr.size() != 0;
+  endfunction
+
+  static function void load(string path, ref uln_tb_vec list[$]);
+    int first = uln_tb_vec_count();
+    int loaded = uln_tb_vec_load(path);
+    if (loaded < 0) $fatal(1, "FAIL: vector file: %s", uln_tb_vec_error());
+    for (int i = first; i < first + loaded; i++) begin
+      uln_tb_vec vec = new(i);
+      list.push_back(vec);
+    end
+    $display("loaded %0d jobs from %s", loaded, path);
+  endfunction
+endclass
+
+typedef enum int {
+  EXPECT_MODEL,
+  EXPECT_STATUS,
+  EXPECT_MODEL_OR_ABORT
+} uln_tb_expect_e;
+
+// a job as posted to a ring
+class uln_tb_job;
+  uln_tb_vec vec;
+  string label;
+  int queue_id;
+  int seq;
+  int ring_index;
+  longint overrides[string];
+  bit noise;
+  int noise_seed;
+  int in_align = -1;
+
+  // memory
+  longint unsigned in_addr;
+  longint unsigned out_addr;
+  longint unsigned csi_addr;
+  longint unsigned report_addr;
+  int in_bytes;
+  int out_bytes;
+  int csi_bytes;
+  int report_bytes;
+  uln_tb_region in_region;
+  uln_tb_region out_region;
+  uln_tb_region csi_region;
+  uln_tb_region report_region;
+
+  // expectation
+  uln_tb_expect_e expect_kind = EXPECT_MODEL;
+  int exp_status;
+  bit no_data;
+  bit blocks_exact;
+
+  // outcome
+  bit posted;
+  bit done;
+  longint unsigned post_cycle;
+  longint unsigned done_cycle;
+  byte unsigned record[32];
+  int cpl_index;
+  int status;
+
+  function new(uln_tb_vec vec, string label = "");
+    this.vec   = vec;
+    this.label = label;
+    queue_id   = int'(vec.get("queue"));
+  endfunction
+
+  function longint value(string key);
+    if (overrides.exists(key)) return overrides[key];
+    return vec.get(key);
+  endfunction
+
+  function string name();
+    return $sformatf("job q%0d seq %0d (%s%s%s)", queue_id, seq, vec.source,
+                     label == "" ? "" : ", ", label);
+  endfunction
+endclass

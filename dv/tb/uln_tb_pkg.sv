@@ -1,0 +1,115 @@
+package uln_tb_pkg;
+  import uln_pkg::*;
+
+  localparam int AXI_IDS = 1 << AXI_ID_W;
+
+  // register header, descriptor and vector access
+  import "DPI-C" function int uln_tb_const(input string name);
+  import "DPI-C" function int uln_tb_ring_reg(
+    input int ring,
+    input int field
+  );
+  import "DPI-C" function int uln_tb_harq_inv_entry_reg(input int index);
+  import "DPI-C" function int uln_tb_pending_abort_reg(input int index);
+  import "DPI-C" function void uln_tb_desc_clear();
+  import "DPI-C" function int uln_tb_desc_set(
+    input string  name,
+    input longint value
+  );
+  import "DPI-C" function void uln_tb_desc_noise(input int seed);
+  import "DPI-C" function void uln_tb_desc_bytes(output byte unsigned data[64]);
+  import "DPI-C" function longint uln_tb_cpl_field(
+    input byte unsigned record[32],
+    input string name
+  );
+  import "DPI-C" function longint uln_tb_report_field(
+    input int unsigned word,
+    input string name
+  );
+  import "DPI-C" function longint uln_tb_segment(
+    input longint tbs,
+    input int bg2,
+    input string what
+  );
+  import "DPI-C" function int uln_tb_vec_load(input string path);
+  import "DPI-C" function string uln_tb_vec_error();
+  import "DPI-C" function int uln_tb_vec_count();
+  import "DPI-C" function string uln_tb_vec_source(input int job);
+  import "DPI-C" function longint uln_tb_vec_field(
+    input int job,
+    input string name
+  );
+  import "DPI-C" function int uln_tb_vec_len(
+    input int job,
+    input int kind
+  );
+  import "DPI-C" function int uln_tb_vec_byte(
+    input int job,
+    input int kind,
+    input int index
+  );
+  import "DPI-C" function void uln_tb_exit(input int code);
+
+  int unsigned header_cache[string];
+
+  function automatic bit [31:0] hdr(string name);
+    int value;
+    if (header_cache.exists(name)) return header_cache[name];
+    value = uln_tb_const(name);
+    if (value == -1) $fatal(1, "FAIL: %s is not in the register header", name);
+    header_cache[name] = value;
+    return value;
+  endfunction
+
+  string ring_fields[] = '{
+      "ULN_RING_BASE_LO",
+      "ULN_RING_BASE_HI",
+      "ULN_RING_SIZE",
+      "ULN_RING_PROD",
+      "ULN_RING_CONS",
+      "ULN_RING_CTRL",
+      "ULN_RING_STATUS",
+      "ULN_RING_SEQ"
+  };
+
+  // descriptor fields taken from a vector's job line as they are
+  string desc_keys[] = '{
+      "bg2",
+      "rv",
+      "qm",
+      "layers",
+      "early_term",
+      "retry",
+      "csi",
+      "harq",
+      "harq_first",
+      "report",
+      "offset_override",
+      "offset",
+      "retry_offset_override",
+      "retry_offset",
+      "lbrm",
+      "tbs_lbrm",
+      "max_iter",
+      "scale",
+      "harq_pid",
+      "tag",
+      "tbs",
+      "g"
+  };
+
+  `include "uln_tb_mem.svh"
+
+  // one store per memory model, shared by the port model and the tests
+  uln_tb_mem memories[string];
+
+  function automatic uln_tb_mem memory(string name);
+    if (!memories.exists(name)) memories[name] = new(name);
+    return memories[name];
+  endfunction
+
+  `include "uln_tb_axil.svh"
+  `include "uln_tb_job.svh"
+  `include "uln_tb_env.svh"
+  `include "uln_tb_tests.svh"
+endpackage
