@@ -20,7 +20,7 @@ that covers the fix, or says what is still missing.
      - A bus error on one LLR burst of block 1 of a three-block job stops its reads, its bank never fills, and every job behind it in the in-order input path hangs. Abort and a write error while the concatenator holds the job's block 0 do the same.
      - high
      - A kill flushes the job through every in-order stage. Reads always deliver the requested byte count, banks are released undecoded, a core stops at a layer boundary, the concatenator frees results unwritten, and the completion follows once every stage has passed the job-end token.
-     - planned: tb_bus_error, tb_abort
+     - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock`` (later jobs complete and match the model; kill to completion 33 to 171 cycles), ``seg_chain_unit`` (kills at five stages)
    * - R2
      - A first transmission on process 5 is aborted halfway through its write-back while a combining job on process 5 waits. The combining job is dispatched on release and mixes two transport blocks.
      - high
@@ -30,47 +30,47 @@ that covers the fix, or says what is still missing.
      - Reset falls after 20 of 64 W beats. The interconnect waits for 44 beats and stale responses return under reused IDs after reset.
      - high
      - ``rst_n`` is the ARESETn of all three AXI interfaces and the interconnect is reset with it. Quiesce drains the block before a planned reset.
-     - planned: tb_reset_traffic, tb_quiesce_reset
+     - ``tb_quiesce_reset``, ``tb_reset_traffic`` (memory model reset with the block, access in the first cycle after reset), ``dma_unit`` and ``rr_unit`` (reset in mid-traffic)
    * - R4
      - BG2, A = 24, Zc = 7, QPSK, E = 3,200, with +31 on stream 0 and -31 on stream 1: the standard's pass order gives -28 and a per-window order gives 0.
      - medium
      - Accumulation in 64-symbol windows counted from the block's first symbol, streams in ascending order, saturating after each add. The model follows the same order.
-     - planned: rr_unit repetition cases, tb corner vectors
+     - ``rr_unit`` (repetition with mixed signs, hand-worked window-order cases), ``tb_corner_repetition``, ``model_check`` (literal implementation of the order)
    * - R5
      - Two aborts for unfetched entries of one queue: one is lost, or the register write stalls and deadlocks on a full completion ring.
      - medium
      - A four-entry pending-abort table consumed at fetch. An abort that finds it full, or comes after the completion write is issued, is refused with a visible status.
-     - planned: tb_abort
+     - ``tb_abort``, ``tb_abort_race``, ``fe_unit`` (full table, commit point)
    * - R6
      - At pi/2-BPSK, BG1, Zc 384, runs hit one column on consecutive cycles and the second read sees stale data. With repetition the second run adds onto the previous block's contents.
      - high
      - 64-symbol windows and one run per cycle. The first write of a column replaces it with zero outside the run, and back-to-back writes of one column are forwarded.
-     - planned: rr_unit (Qm 1 at Zc 384, QPSK repetition)
+     - ``rr_unit`` (Qm 1 at Zc 384, QPSK repetition with E = 2(Ncb - F), forwarding paths hit about 6,000 times), ``tb_large``
    * - R7
      - The stop decision for layer L is registered after the next, shorter layer has written, and squashed reads leave scoreboard bits set, so the unload stalls.
      - high
      - The stop decision takes effect before any write of the next layer, and a squash clears scoreboard bits, Q buffer slots and latched results.
-     - planned: core_lanes32 early-termination cases
+     - ``core_lanes32`` (stop before a shorter layer, then the next block and retry), ``tb_corner_early_term``, ``tb_corner_retry``
    * - R8
      - With a single latched result and a plain Q FIFO the layer turnaround gives about 3,370 cycles per block, over the 3,369-cycle limit.
      - high
      - Addressed Q buffer with generated write orders, offset inside the minimum search, a latched-result queue, and a generator that predicts cycles.
-     - planned: core_bg1_z384 cycle measurement against the generator
+     - ``core_bg1_z384`` (2,952 cycles measured against 2,952 predicted), ``tb_throughput``
    * - R9
      - BG2, A = 104 leaves codeword columns 6 to 9 all filler. No run writes them, so known zero bits decode as erasures.
      - high
      - Filler positions are forced to +127 on every channel-bank read by a lane compare with K' and K.
-     - planned: datapath_chan, corner vectors
+     - ``datapath_chan``, ``tb_corner_filler``, ``tb_large``
    * - R10
      - At drain time only Q and the new value exist, so "no hard decision changed" cannot be formed.
      - medium
      - Each Q buffer slot carries the read-time hard decision.
-     - planned: core_lanes32 iteration counts against the model
+     - ``core_lanes32``, ``tb_corner_early_term`` (iteration counts against the model)
    * - R11
      - At 32 LLRs per cycle one bank fills within half a block time only up to E of about 34,000, and a CSI byte per LLR needs 85 bytes per cycle.
      - medium
      - 64 LLRs per cycle through the input path and one CSI byte per modulation symbol in its own buffer.
-     - planned: rr_unit fill-time measurement, CSI vectors
+     - ``rr_unit`` (fill time 449 cycles at E = 25,344 and 1,153 at E = 64,000), ``tb_corner_csi``
    * - R12
      - A first transmission on a process that holds an older transport block fails its first LLR read before any HARQ write. The process is not marked invalid and a later combining job adds the old soft bits.
      - high
@@ -80,9 +80,9 @@ that covers the fix, or says what is still missing.
      - An abort names queue 2, index 5. The job there has just completed and software has posted a new job at index 5, so the abort becomes pending and kills the new job.
      - medium
      - Aborts, slots and pending entries name jobs by a 16-bit per-queue sequence number instead of the ring index. An abort for a consumed number in no slot is refused.
-     - planned: tb_abort (reused index)
+     - the rule is built (``fe_unit`` and ``tb_abort`` abort by sequence number and refuse aborts of completed jobs); a directed case that reuses the ring index of a completed job is not written yet
    * - R14
      - With RV0 covering columns 2 to 26, the rule "parity column below the highest received column" skips layer 4 and loses a received parity column. With a full buffer layer 45 never runs.
      - medium
      - Layers 0 to 3 always run, and an extension layer runs when its parity column is at or below the highest column with channel information.
-     - planned: model and core vectors with partial buffers
+     - ``core_lanes32``, ``tb_cases`` (vectors whose highest received column is below the last parity column match the model bit for bit)
