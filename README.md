@@ -107,3 +107,43 @@ The model's error-rate figures assume the offsets tuned by `make model-tune`
 the reset values of OFFSET_BG1 and OFFSET_BG2.
 
 ## Known issues
+
+Each line is a missing feature, a failing or missing test, a missed target
+or a weakness, with its reason.
+
+- Encoder and rate matcher not built: encode jobs complete as unsupported.
+- HARQ combiner and HARQ lock not built: HARQ jobs complete as unsupported,
+  the HARQ master is held idle, and the invalid-process rules (design review
+  R2, R12) and the abort-during-write-back corner case have no test.
+- Only one decoder core is instantiated. The sequencer is written for two
+  (``seg_chain_unit`` runs it with two), but the top level and CAPABILITY
+  have one.
+- `make synth` and `make pnr` do not exist yet, so the 450 MHz clock is
+  unverified. Timing rests on the stage structure only.
+- The coverage target and the SymbiYosys proofs for the HARQ process rule are
+  not built. See `doc/formal.rst` for the proofs that exist.
+- A check message is at most 31 minus the offset, so a wrong-sign channel
+  value of larger magnitude in a degree-one parity column is never
+  corrected. Such a block keeps its syndrome flag clear and runs to the cap
+  although its CRC passes. Early termination then saves nothing on it.
+- Against py3gpp's normalized min-sum (not its default decoder, which the
+  target names) the model is 0.47 dB worse at FER 0.1 on Rayleigh fading
+  with CSI (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
+  About 0.15 dB of that comes from the CSI rule, which ignores fades below 1.
+- Descriptor validation does not refuse a TBS_LBRM small enough to give Ncb
+  below K' - 2 Zc, nor a G small enough to give a block E_r = 0. Both pass to
+  the input path untested.
+- No directed test yet aborts a completed job after software has reused its
+  ring index (design review R13). The sequence-number rule that prevents the
+  wrong kill is built and tested through other abort cases.
+- SEQ wrap at 65,536, IRQ_PENDING saturation and an abort meeting an error
+  response in the same cycle have no directed test.
+- The input path loses 13 to 15 percent of its rate at Zc 384 to column
+  splits, and at Zc 2 it moves 2 LLRs per cycle. Its set-up time grows with
+  Qm (55 cycles at Qm 1, 188 at Qm 8).
+- The data mover merges a read and a write error response of one slot in the
+  same cycle into one `slot_error` pulse. The front end only needs one.
+- `make elab` reads the 32-lane build in CI. The 384-lane build passes the
+  same checks but takes about 15 minutes, so it is run by hand.
+- CI takes longer than the ten minutes it aims at, mostly Verilator builds.
+
