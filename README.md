@@ -94,6 +94,7 @@ complete with status unsupported, and CAPABILITY reports them absent.
 |---|---|---|---|
 | Cycles per block, BG1, Zc 384, 46 layers, 8 iterations, early termination off, one core | 2,952 measured, 2,952 predicted by the code-table generator | at most 3,369 (2.5 payload bits per clock) | `make run-core_bg1_z384`, `make code-rom` |
 | Payload bits per clock per core on that block | 2.85 | 2.5 | `make run-core_bg1_z384` |
+| The same at the top level, seven back-to-back blocks through the front end, input path and one core | 2,952 cycles per block, 2.854 payload bits per clock | 2.5 | `make run-tb_throughput` |
 | Model against py3gpp's default floating-point decoder (layered min-sum), BG1 A = 1,352, Zc 64, BPSK, 8 iterations, 1,000 blocks per point, Eb/N0 at FER 0.1, AWGN | model 1.71 dB, py3gpp 2.60 dB | model within 0.3 dB | `make fer` |
 | The same on fast Rayleigh fading with ideal CSI | model 4.57 dB, py3gpp 5.01 dB | model within 0.3 dB | `make fer` |
 | Two transmissions of one redundancy version against one, Eb/N0 -2 to 3 dB | never worse at any point | never worse | `make harq-gain` |
