@@ -223,8 +223,10 @@ module uln_ring_fetch
       for (int q = 0; q < NUM_QUEUES; q++) begin
         inflight[q] <= inflight_next[q];
 
-        // responses still in flight after an error or a disable are thrown away
-        drop[q] <= (drop[q] || error_step[q] || !ring_enable[q]) && (inflight_next[q] != '0);
+        // responses still in flight after an error or a disable are thrown away, and a grant in
+        // the same cycle is counted too because it reaches the in-flight count one cycle later
+        drop[q] <= (drop[q] || error_step[q] || !ring_enable[q])
+            && ((inflight_next[q] != '0) || (grant_take && (grant_queue == QUEUE_W'(q))));
 
         if (error_step[q]) begin
           fetch_error[q] <= 1'b1;
