@@ -49,6 +49,16 @@ SHARED_GOALS = ["vectors", "build/rr/rr_unit.rr"]
 SHARED_PATHS = ["model/vectors", "rr/rr_unit.rr", "rr/rr_perf.rr"]
 SHARED_TESTS = {"rr_unit"}
 
+# sources read for an equivalence proof, after rtl/uln.f
+FOLDER_LISTS = {
+    "fe": ["rtl/fe/fe.f"],
+    "dma": ["rtl/dma/dma.f"],
+    "seg": ["rtl/core/uln_code_rom_pkg.sv", "rtl/seg/seg.f"],
+    "rr": ["rtl/rr/rr.f"],
+    "core": ["rtl/core/datapath.f", "rtl/core/core.f"],
+}
+EQUIVALENT = "equivalent"
+
 LINT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
 
@@ -477,6 +487,65 @@ def run_baseline(runner, test):
     return {"test": test, "result": result, "seconds": round(time.time() - start)}
 
 
+def list_files(path):
+    with open(path) as handle:
+        return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def equivalence(row, jobs):
+    # the unit's module with and without the fault, proved equal by eqy
+    folder = os.path.abspath(os.path.join(WORK, row["id"] + "-equiv"))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    log = os.path.join(folder, "eqy.log")
+    with open(row["file"]) as handle:
+        lines = handle.readlines()
+    index, _ = locate(lines, row)
+    if index is None:
+        return "line gone"
+    top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    gate_file = os.path.join(folder, os.path.basename(row["file"]))
+    with open(gate_file, "w") as handle:
+        handle.writelines(lines)
+    sources = list_files("rtl/uln.f")
+    for entry in FOLDER_LISTS[row["file"].split("/")[1]]:
+        sources += list_files(entry) if entry.endswith(".f") else [entry]
+    gold = " ".join(os.path.abspath(source) for source in sources)
+    gate = " ".join(gate_file if source == row["file"] else os.path.abspath(source) for source in sources)
+    config = os.path.join(folder, f"{row['id']}.eqy")
+    with open(config, "w") as handle:
+        for section, files in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n\n")
+        # yices keeps the identical multiplier cones cheap, where the sat strategy bit-blasts them
+        handle.write("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 2\n")
+    with open(log, "w") as handle:
+        status = subprocess.run(
+            ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(folder, "work"), config],
+            cwd=folder,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+        ).returncode
+    return "proved" if status == 0 else "not proved"
+
+
+def run_equivalence(runner, row):
+    start = time.time()
+    result = equivalence(row, runner.args.equiv_jobs)
+    return {"equiv": row, "result": result, "seconds": round(time.time() - start)}
+
+
+def equiv(args):
+    rows = [row for row in read_table() if row["id"] in args.ids]
+    failed = False
+    for row in rows:
+        result = equivalence(row, args.jobs)
+        print(f"{row['id']} {result}")
+        failed = failed or result != "proved"
+    return 1 if failed or not rows else 0
+
+
 def run(args):
     rows = read_table()
     if args.only:
@@ -495,8 +564,11 @@ def run(args):
     # longest tests first so that the tail is short
     weight = {"rr_unit": 4, "core_lanes32": 3, "fe_unit": 3, "core_bg1_z384": 3}
     ordered = sorted(rows, key=lambda row: -weight.get(row["test"], 1))
-    results, baselines = [], []
+    results, baselines, proofs = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row in rows:
+            if row["waiver"].startswith(EQUIVALENT) and args.baseline:
+                jobs.append(pool.submit(run_equivalence, runner, row))
         for test in sorted(tests, key=lambda test: -weight.get(test, 1)):
             jobs.append(pool.submit(run_baseline, runner, test))
         for row in ordered:
@@ -504,6 +576,10 @@ def run(args):
         try:
             for job in concurrent.futures.as_completed(jobs):
                 outcome = job.result()
+                if "equiv" in outcome:
+                    proofs.append(outcome)
+                    print(f"{outcome['equiv']['id']:<5} eqy {outcome['result']:<14} ({outcome['seconds']} s)", flush=True)
+                    continue
                 if "test" in outcome:
                     baselines.append(outcome)
                     print(f"base  {outcome['result']:<10} {outcome['test']} ({outcome['seconds']} s)", flush=True)
@@ -533,6 +609,10 @@ def run(args):
     for outcome in baselines:
         if outcome["result"] != "passed":
             print(f"mutants: {outcome['test']} fails without a mutant, so its kills mean nothing")
+            failed = True
+    for outcome in proofs:
+        if outcome["result"] != "proved":
+            print(f"mutants: {outcome['equiv']['id']} is waived as equivalent but eqy did not prove it")
             failed = True
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waived rows, at most {MAX_WAIVERS} are allowed")
@@ -592,9 +672,13 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--row-jobs", type=int, default=2, help="compile jobs inside one row")
     run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds for one test run")
-    run_parser.add_argument("--no-baseline", dest="baseline", action="store_false")
+    run_parser.add_argument("--equiv-jobs", type=int, default=4, help="eqy jobs for a waived equivalent row")
+    run_parser.add_argument("--no-baseline", dest="baseline", action="store_false", help="skip baselines and proofs")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     sub.add_parser("prune", help="drop rows that did not build or whose line is gone")
+    equiv_parser = sub.add_parser("equiv", help="prove rows equivalent with eqy")
+    equiv_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    equiv_parser.add_argument("ids", nargs="+")
     parser.add_argument("--work", default=WORK, help="build folder")
     args = parser.parse_args()
     WORK = args.work
@@ -606,6 +690,8 @@ def main():
         return 0
     if args.command == "run":
         return run(args)
+    if args.command == "equiv":
+        return equiv(args)
     return prune(args)
 
 

@@ -7,3 +7,4 @@ MUTANTS_TIMEOUT ?= 1200
 mutants:
 	$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run --jobs $(MUTANTS_JOBS) \
 	  --row-jobs $(MUTANTS_ROW_JOBS) --timeout $(MUTANTS_TIMEOUT)
+MUTANTS_IN_CI := 1

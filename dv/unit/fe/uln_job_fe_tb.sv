@@ -826,8 +826,10 @@ module uln_job_fe_tb;
   int counts[8];
   logic [31:0] data;
   int slot;
+  int other_slot;
   int start;
   int first;
+  int second;
   int pointer;
   int used;
 
@@ -880,6 +882,14 @@ module uln_job_fe_tb;
     expect_reg(IRQ_PENDING, 1, "IRQ_PENDING after one job");
     expect_reg(IRQ_STATUS, 1, "IRQ_STATUS after one job");
     if (!irq) fail("irq low after a completion with COAL_COUNT 1");
+
+    // other global writes and a zero written to COMPLETION leave it set
+    reg_write(IRQ_ENABLE, 1);
+    reg_write(COAL_COUNT, 1);
+    reg_write(IRQ_STATUS, 0);
+    expect_reg(IRQ_STATUS, 1, "IRQ_STATUS after writes that do not acknowledge");
+    expect_reg(IRQ_PENDING, 1, "IRQ_PENDING after writes that do not acknowledge");
+    if (!irq) fail("irq low after writes that do not acknowledge");
     reg_write(IRQ_STATUS, 1);
     expect_reg(IRQ_PENDING, 0, "IRQ_PENDING after acknowledge");
     wait_cycles(3);
@@ -1015,6 +1025,29 @@ module uln_job_fe_tb;
     end
     drain();
     abort(4, 7, ABORT_REFUSED, "abort after the completion");
+
+    // an abort kills only the held job it names
+    if (JOB_SLOTS > 1) begin
+      first  = ring_seq[4];
+      second = ring_seq[3];
+      post(4, 1, 8'h04);
+      post(3, 1, 8'h04);
+      wait_cycles(200);
+      slot = slot_of(4, first);
+      other_slot = slot_of(3, second);
+      if (slot < 0 || other_slot < 0) fail("two held jobs not found");
+      else begin
+        set_kind(4, first, K_KILL_ABORT);
+        abort(4, first, ABORT_KILLED, "abort of one of two held jobs");
+        if (!kill[slot]) fail("kill not raised for the aborted job");
+        if (kill[other_slot]) fail("abort killed a held job it did not name");
+        wait_cycles(100);
+        if (kill[other_slot]) fail("held job killed after an abort of another job");
+        set_kind(3, second, K_KILL_ABORT);
+        abort(3, second, ABORT_KILLED, "abort of the remaining held job");
+      end
+      drain();
+    end
 
     // pending aborts
     reg_write(CONTROL, 0);

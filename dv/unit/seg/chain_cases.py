@@ -102,6 +102,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=60)
+    parser.add_argument("--first-kill", type=int, default=0, help="kill mode forced on the first job")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -110,6 +111,8 @@ def main():
         out.write(f"{args.jobs}\n")
         for index in range(args.jobs):
             job, summary, rows, payload = make_job(rng, index, index % 3)
+            if index == 0 and args.first_kill:
+                job["kill"] = args.first_kill
             out.write(" ".join(str(job[k]) for k in keys))
             out.write(" %x %x %x %x\n" % (job["out_addr"], job["report_addr"], job["in_addr"],
                                           job["csi_addr"]))

@@ -1,0 +1,89 @@
+# SymbiYosys proofs at small sizes, each task of a proof run into its own folder
+
+SBY ?= sby
+FORMAL_BUILD := $(BUILD)/formal
+
+# proofs, their .sby files and tasks
+FORMAL_SBY_cnu_min := cnu_min
+FORMAL_TASKS_cnu_min := lanes4 lanes1
+FORMAL_SBY_cnu_upd := cnu_upd
+FORMAL_TASKS_cnu_upd := lanes4 lanes1
+FORMAL_SBY_rr_accum := rr_accum
+FORMAL_TASKS_rr_accum := lanes4 lanes1
+FORMAL_SBY_core_issue := core_issue
+FORMAL_TASKS_core_issue := lanes4 lanes1
+FORMAL_SBY_fe_cons := fe_fetch
+FORMAL_TASKS_fe_cons := cons
+FORMAL_SBY_fe_slot := fe_fetch
+FORMAL_TASKS_fe_slot := slot
+FORMAL_SBY_fe_posted := fe_fetch
+FORMAL_TASKS_fe_posted := posted
+FORMAL_SBY_fe_entry := fe_fetch
+FORMAL_TASKS_fe_entry := entry
+FORMAL_SBY_fe_handoff := fe_fetch
+FORMAL_TASKS_fe_handoff := handoff
+FORMAL_SBY_fe_owner := fe_records
+FORMAL_TASKS_fe_owner := owner
+FORMAL_SBY_fe_ring := fe_records
+FORMAL_TASKS_fe_ring := ring
+FORMAL_SBY_fe_content := fe_records
+FORMAL_TASKS_fe_content := content
+FORMAL_SBY_fe_progress := fe_progress
+FORMAL_TASKS_fe_progress := bmc
+
+# a test must finish within two minutes, the rest run under make formal only
+FORMAL_TEST_LIMIT := 120
+FORMAL_LONG_LIMIT := 1200
+FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_entry fe_handoff fe_owner \
+  fe_ring fe_content fe_progress
+FORMAL_ONLY := fe_slot fe_posted
+FORMAL_ALL := $(FORMAL_TESTS) $(FORMAL_ONLY)
+$(foreach proof,$(FORMAL_TESTS),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_TEST_LIMIT)))
+$(foreach proof,$(FORMAL_ONLY),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_LONG_LIMIT)))
+
+TESTS += $(addprefix formal_,$(FORMAL_TESTS))
+
+.PHONY: formal $(addprefix run-formal_,$(FORMAL_ALL))
+
+# a failed pdr run leaves only an aiger witness, so the trace is replayed with the yosys
+# simulator, which is much faster here than the smt replay
+define formal_proof
+run-formal_$(1):
+	@mkdir -p $(FORMAL_BUILD)
+	@for task in $(FORMAL_TASKS_$(1)); do \
+	  dir=$(FORMAL_BUILD)/$(1)_$$$$task; \
+	  start=$$$$(date +%s); \
+	  timeout $(FORMAL_LIMIT_$(1)) $(SBY) -f -d $$$$dir formal/$(FORMAL_SBY_$(1)).sby $$$$task \
+	    > $$$$dir.log 2>&1; status=$$$$?; \
+	  seconds=$$$$(( $$$$(date +%s) - start )); \
+	  if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $$$$dir.log; then \
+	    echo "formal_$(1) $$$$task: PASS in $$$$seconds s"; \
+	  else \
+	    if [ $$$$status -eq 124 ]; then reason="no result within $(FORMAL_LIMIT_$(1)) s"; \
+	    else reason=$$$$(grep -o "DONE ([A-Z]*" $$$$dir.log | tail -n 1 | cut -c7-); fi; \
+	    grep -E "failed assertion|Assert failed|ERROR|error:" $$$$dir.log | head -n 5; \
+	    if [ -f $$$$dir/engine_0/trace.aiw ]; then \
+	      yosys-witness aiw2yw $$$$dir/engine_0/trace.aiw $$$$dir/model/design_aiger.ywa \
+	        $$$$dir/trace.yw > /dev/null && \
+	      $(YOSYS) -q -p "read_rtlil $$$$dir/model/design_prep.il; \
+	        sim -r $$$$dir/trace.yw -vcd $$$$dir/trace.vcd -hdlname" 2>&1 | head -n 5; \
+	      echo "trace: $$$$dir/trace.vcd"; \
+	    elif [ -f $$$$dir/engine_0/trace.vcd ]; then \
+	      echo "trace: $$$$dir/engine_0/trace.vcd"; \
+	    fi; \
+	    echo "FAIL: formal_$(1) $$$$task: $$$${reason:-no result} after $$$$seconds s, log in $$$$dir.log"; \
+	    exit 1; \
+	  fi; \
+	done
+endef
+
+$(foreach proof,$(FORMAL_ALL),$(eval $(call formal_proof,$(proof))))
+
+# every proof runs, and the target fails when any of them did not pass
+formal:
+	@failed=""; \
+	for proof in $(FORMAL_ALL); do \
+	  $(MAKE) --no-print-directory run-formal_$$proof || failed="$$failed $$proof"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
+	echo "formal: every proof passed"

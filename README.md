@@ -48,6 +48,7 @@ The test command, run by CI:
 
 ```
 make lint elab test
+make mutants
 ```
 
 It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
@@ -59,6 +60,8 @@ runs it.
 | `make lint` | Verilator `-Wall` and slang on the default build and each build option left out |
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests, ending with `N passed, N failed` |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
+| `make -f Makefile -f formal/formal.mk formal` | SymbiYosys proofs at small sizes (outside CI, about 14 minutes); see `doc/formal.rst` |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
 | `make fer`, `make harq-gain` | model-level error-rate figures (outside CI) |
