@@ -339,6 +339,12 @@ Coverage of findings
      - ``tb_corner_early_term``, ``tb_backpressure``
    * - R11
      - ``tb_corner_csi``; fill time is printed by the vector tests but no vector has E of 25,344 or 64,000
+   * - R12
+     - not covered, because the build under test has no HARQ combiner; the planned case is a first transmission whose first LLR read fails before any HARQ write, followed by a combining job on the same process, which must complete as HARQ invalid
+   * - R13
+     - partly: aborts name sequence numbers throughout ``tb_abort`` and ``tb_abort_race``; the planned case aborts a completed job after software has posted a new job at the same ring index, which must be refused
+   * - R14
+     - ``tb_cases`` and the corner vectors whose highest received column lies below the last parity column
 
 The requirement's corner case of an abort while HARQ write-back is in flight
 needs the HARQ combiner and has no test in this build. A redundancy version
