@@ -104,6 +104,8 @@ complete with status unsupported, and CAPABILITY reports them absent.
 | Input path, Zc 384, E = 25,344, Qm 1 | 449 cycles per block | under half a block time | `make run-rr_unit` |
 | Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
+| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | 29 killed, M23 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
+| `.ci/run` on a clean clone | 43 tests passed, 0 failed; 19 minutes with the mutants, 9 without | ten minutes aimed at | `.ci/run` |
 | Yosys elaboration of the 384-lane build | no latch, loop, undriven or multiply driven net (15 minutes) | clean | `make elab ELAB_LANES=384` |
 
 The model's error-rate figures assume the offsets tuned by `make model-tune`
@@ -149,5 +151,6 @@ or a weakness, with its reason.
   same cycle into one `slot_error` pulse. The front end only needs one.
 - `make elab` reads the 32-lane build in CI. The 384-lane build passes the
   same checks but takes about 15 minutes, so it is run by hand.
-- CI takes longer than the ten minutes it aims at, mostly Verilator builds.
+- CI takes about 19 minutes against the ten it aims at: 9 for lint, elab and
+  tests, mostly Verilator builds, and 10 for the mutant runs.
 
