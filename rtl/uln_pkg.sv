@@ -67,6 +67,7 @@ package uln_pkg;
   localparam int unsigned BLOCK_W = 8;
   localparam int unsigned MAX_BLOCKS = 152;
   localparam int unsigned DEC_CORES = 2;
+  localparam int unsigned ENC_RD_LATENCY = 2;
 
   // llr stream between input-path stages
   localparam int unsigned RUN_LLRS = 64;

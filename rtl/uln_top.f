@@ -5,4 +5,6 @@
 -f rtl/fe/fe.f
 -f rtl/seg/seg.f
 -f rtl/rr/rr.f
+-f rtl/harq/harq.f
+-f rtl/enc/enc.f
 rtl/top/uln_top.sv

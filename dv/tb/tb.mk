@@ -16,8 +16,8 @@ TB_AXI_CHK_FILES := $(if $(TB_DESIGN_AXI_CHK),$(if $(shell grep -ls uln_axi_chk.
 TB_PARAMS ?= -GJOB_SLOTS=8 -GENCODER_EN=0 -GHARQ_EN=0 -GRETRY_EN=1
 TB_SEED ?= 7
 
-# decoder cores the build reports in CAPABILITY (one instantiated today)
-TB_CORES ?= 1
+# decoder cores the build reports in CAPABILITY
+TB_CORES ?= 2
 TB_CASES := dv/tests/cases
 TB_BULK := $(BUILD)/model/vectors
 

@@ -36,9 +36,23 @@ class uln_tb_tests;
       "vectors": test_vectors();
       "throughput": test_throughput();
       "kill_multiblock": test_kill_multiblock();
-      default: env.fail($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        found = 1'b0;
+        run_harq(name, found);
+        if (!found) run_encode(name, found);
+        if (!found) run_cores(name, found);
+        if (!found) run_directed(name, found);
+        if (!found) env.fail($sformatf("no test named %s", name));
+      end
     endcase
   endtask
+
+  // tests by area
+  `include "uln_tb_tests_harq.svh"
+  `include "uln_tb_tests_encode.svh"
+  `include "uln_tb_tests_cores.svh"
+  `include "uln_tb_tests_directed.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);

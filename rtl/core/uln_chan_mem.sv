@@ -9,6 +9,7 @@ module uln_chan_mem
     input logic rst_n,
 
     uln_chan_fill_if.mem fill,
+    uln_chan_fill_if.mem comb,
 
     input logic rd_en,
     input logic rd_bank,
@@ -33,40 +34,66 @@ module uln_chan_mem
   logic fill_wr_hit;
   logic fill_rd_pending;
   logic fill_rd_bank_q;
+  logic comb_rd_hit;
+  logic comb_wr_hit;
+  logic comb_rd_pending;
+  logic comb_rd_bank_q;
   column_t bank_data[BANKS];
 
   assign fill_rd_hit = fill.rd_en && (fill.core == 1'(CORE_ID));
   assign fill_wr_hit = fill.wr_en && (fill.core == 1'(CORE_ID));
+  assign comb_rd_hit = comb.rd_en && (comb.core == 1'(CORE_ID));
+  assign comb_wr_hit = comb.wr_en && (comb.core == 1'(CORE_ID));
 
   // banks
-  // the fill side wins the shared read port, a clash with the decoder is flagged by the checker
+  // the input path and the combiner work on different banks, and the bank being loaded is never
+  // decoded; a clash on one bank is flagged by the checker, and the fill side then wins
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic fill_rd;
+    logic comb_rd;
     logic dec_rd;
+    logic fill_wr;
+    logic comb_wr;
+    logic [COL_W-1:0] rd_addr;
 
     assign fill_rd = fill_rd_hit && (fill.rd_bank == 1'(bank));
+    assign comb_rd = comb_rd_hit && (comb.rd_bank == 1'(bank));
     assign dec_rd  = rd_en && rd_written && (rd_bank == 1'(bank));
+    assign fill_wr = fill_wr_hit && (fill.wr_bank == 1'(bank));
+    assign comb_wr = comb_wr_hit && (comb.wr_bank == 1'(bank));
+
+    always_comb begin
+      if (fill_rd) begin
+        rd_addr = fill.rd_col;
+      end else if (comb_rd) begin
+        rd_addr = comb.rd_col;
+      end else begin
+        rd_addr = rd_col;
+      end
+    end
 
     uln_ram_1r1w #(
         .WIDTH(COLUMN_W),
         .DEPTH(MAX_COLS)
     ) u_ram (
         .clk(clk),
-        .rd_en(fill_rd || dec_rd),
-        .rd_addr(fill_rd ? fill.rd_col : rd_col),
+        .rd_en(fill_rd || comb_rd || dec_rd),
+        .rd_addr(rd_addr),
         .rd_data(bank_data[bank]),
-        .wr_en(fill_wr_hit && (fill.wr_bank == 1'(bank))),
-        .wr_addr(fill.wr_col),
-        .wr_data(fill.wr_data)
+        .wr_en(fill_wr || comb_wr),
+        .wr_addr(fill_wr ? fill.wr_col : comb.wr_col),
+        .wr_data(fill_wr ? fill.wr_data : comb.wr_data)
     );
   end
 
-  // fill read return
+  // load-side read return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_rd_pending <= 1'b0;
+      comb_rd_pending <= 1'b0;
     end else begin
       fill_rd_pending <= fill_rd_hit;
+      comb_rd_pending <= comb_rd_hit;
     end
   end
 
@@ -74,9 +101,13 @@ module uln_chan_mem
     if (fill_rd_hit) begin
       fill_rd_bank_q <= fill.rd_bank;
     end
+    if (comb_rd_hit) begin
+      comb_rd_bank_q <= comb.rd_bank;
+    end
   end
 
   assign fill.rd_data = fill_rd_pending ? bank_data[fill_rd_bank_q] : '0;
+  assign comb.rd_data = comb_rd_pending ? bank_data[comb_rd_bank_q] : '0;
 
   // filler and written masks
   logic dec_pending;

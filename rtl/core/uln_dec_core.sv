@@ -9,6 +9,7 @@ module uln_dec_core
     input logic clk,
     input logic rst_n,
     uln_chan_fill_if.mem fill,
+    uln_chan_fill_if.mem comb,
     uln_core_if.core ctl,
     input logic [MAX_JOB_SLOTS-1:0] kill
 );
@@ -356,6 +357,7 @@ module uln_dec_core
       .clk(clk),
       .rst_n(rst_n),
       .fill(fill),
+      .comb(comb),
       .rd_en(chan_rd_en),
       .rd_bank(bank),
       .rd_col(chan_rd_col),

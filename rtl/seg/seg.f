@@ -5,3 +5,5 @@ rtl/seg/uln_seg_calc.sv
 rtl/seg/uln_dec_seq.sv
 rtl/seg/uln_cb_writer.sv
 rtl/seg/uln_cb_concat.sv
+rtl/seg/uln_blk_split.sv
+rtl/seg/uln_done_arb.sv

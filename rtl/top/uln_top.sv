@@ -104,14 +104,21 @@ module uln_top
     output logic irq
 );
 
-  localparam int unsigned NUM_CORES = 1;
-  localparam int unsigned DATA_RD_CLIENTS = 3;
+  localparam int unsigned NUM_CORES = DEC_CORES;
+  localparam int unsigned DATA_RD_CLIENTS = 4;
   localparam int unsigned DATA_WR_CLIENTS = 4;
 
-  // data master clients: reads fetch, llr, csi; writes payload, coded bits, reports, completions
+  // the combiner and the encode path are wired but not yet finished, so the front end and the
+  // segmentation unit still refuse their jobs
+  localparam bit HARQ_READY = 1'b0;
+  localparam bit ENCODER_READY = 1'b0;
+
+  // data master clients: reads fetch, llr, csi, transport block; writes payload, coded bits,
+  // reports, completions
   localparam int unsigned RD_FETCH = 0;
   localparam int unsigned RD_LLR = 1;
   localparam int unsigned RD_CSI = 2;
+  localparam int unsigned RD_TB = 3;
   localparam int unsigned WR_PAYLOAD = 0;
   localparam int unsigned WR_CODED = 1;
   localparam int unsigned WR_REPORT = 2;
@@ -119,12 +126,22 @@ module uln_top
 
   uln_dma_rd_if data_rd[DATA_RD_CLIENTS] ();
   uln_dma_wr_if data_wr[DATA_WR_CLIENTS] ();
+  uln_dma_rd_if harq_rd[1] ();
+  uln_dma_wr_if harq_wr[1] ();
   uln_job_if dispatch ();
   uln_job_done_if job_done ();
+  uln_job_done_if dec_done ();
+  uln_job_done_if enc_done ();
   uln_blk_if blk ();
+  uln_blk_if dec_blk ();
+  uln_blk_if enc_blk ();
   uln_fill_if fill ();
+  uln_fill_if fill_rr ();
   uln_cb_if #(.LANES(LANES)) cb ();
   uln_chan_fill_if #(.LANES(LANES)) bank ();
+  uln_chan_fill_if #(.LANES(LANES)) comb_bank ();
+  uln_chan_fill_if #(.LANES(LANES)) core_fill[NUM_CORES] ();
+  uln_chan_fill_if #(.LANES(LANES)) core_comb[NUM_CORES] ();
   uln_core_if #(.LANES(LANES)) core[NUM_CORES] ();
 
   uln_job_t slot_job[MAX_JOB_SLOTS];
@@ -132,6 +149,9 @@ module uln_top
   logic [MAX_JOB_SLOTS-1:0] data_slot_error;
   logic [MAX_JOB_SLOTS-1:0] data_slot_busy;
   logic data_idle;
+  logic [MAX_JOB_SLOTS-1:0] harq_slot_error;
+  logic [MAX_JOB_SLOTS-1:0] harq_slot_busy;
+  logic harq_idle;
   logic [OFFSET_W-1:0] offset_bg1;
   logic [OFFSET_W-1:0] retry_offset_bg1;
   logic [OFFSET_W-1:0] offset_bg2;
@@ -143,8 +163,8 @@ module uln_top
   uln_job_fe #(
       .JOB_SLOTS(JOB_SLOTS),
       .LANES(LANES),
-      .ENCODER_EN(1'b0),
-      .HARQ_EN(1'b0),
+      .ENCODER_EN(ENCODER_EN && ENCODER_READY),
+      .HARQ_EN(HARQ_EN && HARQ_READY),
       .RETRY_EN(RETRY_EN),
       .NUM_CORES(NUM_CORES)
   ) u_fe (
@@ -175,9 +195,9 @@ module uln_top
       .done(job_done),
       .slot_job(slot_job),
       .kill(kill),
-      .slot_bus_error(data_slot_error),
-      .slot_busy(data_slot_busy),
-      .axi_idle(data_idle),
+      .slot_bus_error(data_slot_error | harq_slot_error),
+      .slot_busy(data_slot_busy | harq_slot_busy),
+      .axi_idle(data_idle && harq_idle),
       .offset_bg1(offset_bg1),
       .retry_offset_bg1(retry_offset_bg1),
       .offset_bg2(offset_bg2),
@@ -193,11 +213,11 @@ module uln_top
       .NUM_WR(DATA_WR_CLIENTS),
       .RD_ID_BASE(0),
       .WR_ID_BASE(4),
-      .RD_BUSY_MASK(3'b110),
+      .RD_BUSY_MASK(4'b1110),
       .WR_BUSY_MASK(4'b0111),
-      .RD_KILL_MASK(3'b110),
+      .RD_KILL_MASK(4'b1110),
       .WR_KILL_MASK(4'b0111),
-      .RD_BUF_BEATS({32'd192, 32'd320, 32'd64})
+      .RD_BUF_BEATS({32'd64, 32'd64, 32'd320, 32'd192})
   ) u_dma_data (
       .clk(clk),
       .rst_n(rst_n),
@@ -242,21 +262,11 @@ module uln_top
       .idle(data_idle)
   );
 
-  // the encoder output client has no encoder behind it yet
-  assign data_wr[WR_CODED].req_valid = 1'b0;
-  assign data_wr[WR_CODED].req_addr = '0;
-  assign data_wr[WR_CODED].req_len = '0;
-  assign data_wr[WR_CODED].req_slot = '0;
-  assign data_wr[WR_CODED].dat_valid = 1'b0;
-  assign data_wr[WR_CODED].dat_data = '0;
-  assign data_wr[WR_CODED].dat_count = '0;
-  assign data_wr[WR_CODED].dat_last = 1'b0;
-
   // segmentation and parameters
   uln_seg_calc #(
       .LANES(LANES),
-      .ENCODER_EN(1'b0),
-      .HARQ_EN(1'b0),
+      .ENCODER_EN(ENCODER_EN && ENCODER_READY),
+      .HARQ_EN(HARQ_EN && HARQ_READY),
       .RETRY_EN(RETRY_EN)
   ) u_seg (
       .clk(clk),
@@ -271,6 +281,65 @@ module uln_top
       .blk(blk)
   );
 
+  // encode path, or decode only
+  if (ENCODER_EN) begin : g_encoder
+    uln_blk_split u_split (
+        .blk(blk),
+        .slot_job(slot_job),
+        .dec(dec_blk),
+        .enc(enc_blk)
+    );
+
+    uln_enc_path #(
+        .LANES(LANES)
+    ) u_enc (
+        .clk(clk),
+        .rst_n(rst_n),
+        .blk(enc_blk),
+        .slot_job(slot_job),
+        .kill(kill),
+        .tb_rd(data_rd[RD_TB]),
+        .coded_wr(data_wr[WR_CODED]),
+        .done(enc_done)
+    );
+
+    uln_done_arb u_done_arb (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .dec  (dec_done),
+        .enc  (enc_done),
+        .done (job_done)
+    );
+  end else begin : g_no_encoder
+    assign dec_blk.valid = blk.valid;
+    assign dec_blk.kind = blk.kind;
+    assign dec_blk.slot = blk.slot;
+    assign dec_blk.params = blk.params;
+    assign dec_blk.llr_offset = blk.llr_offset;
+    assign dec_blk.csi_offset = blk.csi_offset;
+    assign dec_blk.end_status = blk.end_status;
+    assign blk.ready = dec_blk.ready;
+
+    assign job_done.valid = dec_done.valid;
+    assign job_done.slot = dec_done.slot;
+    assign job_done.result = dec_done.result;
+    assign dec_done.ready = job_done.ready;
+
+    assign data_rd[RD_TB].req_valid = 1'b0;
+    assign data_rd[RD_TB].req_addr = '0;
+    assign data_rd[RD_TB].req_len = '0;
+    assign data_rd[RD_TB].req_slot = '0;
+    assign data_rd[RD_TB].rsp_ready = 1'b1;
+    assign data_wr[WR_CODED].req_valid = 1'b0;
+    assign data_wr[WR_CODED].req_addr = '0;
+    assign data_wr[WR_CODED].req_len = '0;
+    assign data_wr[WR_CODED].req_slot = '0;
+    assign data_wr[WR_CODED].dat_valid = 1'b0;
+    assign data_wr[WR_CODED].dat_data = '0;
+    assign data_wr[WR_CODED].dat_count = '0;
+    assign data_wr[WR_CODED].dat_last = 1'b0;
+  end
+
   // block sequencing over the cores
   uln_dec_seq #(
       .LANES(LANES),
@@ -278,7 +347,7 @@ module uln_top
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .blk(blk),
+      .blk(dec_blk),
       .slot_job(slot_job),
       .kill(kill),
       .fill(fill),
@@ -286,30 +355,194 @@ module uln_top
       .cb(cb)
   );
 
+  // harq combining between the sequencer and the input path, or a straight connection
+  if (HARQ_EN) begin : g_harq
+    uln_harq_combine #(
+        .LANES(LANES)
+    ) u_harq (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fill_in(fill),
+        .fill_out(fill_rr),
+        .bank(comb_bank),
+        .harq_rd(harq_rd[0]),
+        .harq_wr(harq_wr[0]),
+        .slot_job(slot_job),
+        .kill(kill),
+        .harq_base(harq_base),
+        .harq_stride(harq_stride)
+    );
+
+    uln_dma_master #(
+        .NUM_RD(1),
+        .NUM_WR(1),
+        .RD_ID_BASE(0),
+        .WR_ID_BASE(1),
+        .RD_BUSY_MASK(1'b1),
+        .WR_BUSY_MASK(1'b1),
+        .RD_KILL_MASK(1'b1),
+        .WR_KILL_MASK(1'b1),
+        .RD_BUF_BEATS({32'd128})
+    ) u_dma_harq (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rd(harq_rd),
+        .wr(harq_wr),
+        .m_axi_awid(m_axi_harq_awid),
+        .m_axi_awaddr(m_axi_harq_awaddr),
+        .m_axi_awlen(m_axi_harq_awlen),
+        .m_axi_awsize(m_axi_harq_awsize),
+        .m_axi_awburst(m_axi_harq_awburst),
+        .m_axi_awcache(m_axi_harq_awcache),
+        .m_axi_awprot(m_axi_harq_awprot),
+        .m_axi_awvalid(m_axi_harq_awvalid),
+        .m_axi_awready(m_axi_harq_awready),
+        .m_axi_wdata(m_axi_harq_wdata),
+        .m_axi_wstrb(m_axi_harq_wstrb),
+        .m_axi_wlast(m_axi_harq_wlast),
+        .m_axi_wvalid(m_axi_harq_wvalid),
+        .m_axi_wready(m_axi_harq_wready),
+        .m_axi_bid(m_axi_harq_bid),
+        .m_axi_bresp(m_axi_harq_bresp),
+        .m_axi_bvalid(m_axi_harq_bvalid),
+        .m_axi_bready(m_axi_harq_bready),
+        .m_axi_arid(m_axi_harq_arid),
+        .m_axi_araddr(m_axi_harq_araddr),
+        .m_axi_arlen(m_axi_harq_arlen),
+        .m_axi_arsize(m_axi_harq_arsize),
+        .m_axi_arburst(m_axi_harq_arburst),
+        .m_axi_arcache(m_axi_harq_arcache),
+        .m_axi_arprot(m_axi_harq_arprot),
+        .m_axi_arvalid(m_axi_harq_arvalid),
+        .m_axi_arready(m_axi_harq_arready),
+        .m_axi_rid(m_axi_harq_rid),
+        .m_axi_rdata(m_axi_harq_rdata),
+        .m_axi_rresp(m_axi_harq_rresp),
+        .m_axi_rlast(m_axi_harq_rlast),
+        .m_axi_rvalid(m_axi_harq_rvalid),
+        .m_axi_rready(m_axi_harq_rready),
+        .kill(kill),
+        .slot_error(harq_slot_error),
+        .slot_busy(harq_slot_busy),
+        .idle(harq_idle)
+    );
+  end else begin : g_no_harq
+    assign fill_rr.cmd_valid = fill.cmd_valid;
+    assign fill_rr.cmd_slot = fill.cmd_slot;
+    assign fill_rr.cmd_core = fill.cmd_core;
+    assign fill_rr.cmd_bank = fill.cmd_bank;
+    assign fill_rr.cmd_params = fill.cmd_params;
+    assign fill_rr.cmd_llr_addr = fill.cmd_llr_addr;
+    assign fill_rr.cmd_csi_addr = fill.cmd_csi_addr;
+    assign fill_rr.cmd_csi_en = fill.cmd_csi_en;
+    assign fill_rr.cmd_scale = fill.cmd_scale;
+    assign fill.cmd_ready = fill_rr.cmd_ready;
+    assign fill.done_valid = fill_rr.done_valid;
+    assign fill.done_core = fill_rr.done_core;
+    assign fill.done_bank = fill_rr.done_bank;
+    assign fill.done_top_col = fill_rr.done_top_col;
+    assign fill.done_written = fill_rr.done_written;
+
+    assign comb_bank.core = 1'b0;
+    assign comb_bank.rd_en = 1'b0;
+    assign comb_bank.rd_bank = 1'b0;
+    assign comb_bank.rd_col = '0;
+    assign comb_bank.wr_en = 1'b0;
+    assign comb_bank.wr_bank = 1'b0;
+    assign comb_bank.wr_col = '0;
+    assign comb_bank.wr_data = '0;
+
+    assign harq_slot_error = '0;
+    assign harq_slot_busy = '0;
+    assign harq_idle = 1'b1;
+
+    // harq master held idle
+    assign m_axi_harq_awid = '0;
+    assign m_axi_harq_awaddr = '0;
+    assign m_axi_harq_awlen = '0;
+    assign m_axi_harq_awsize = '0;
+    assign m_axi_harq_awburst = '0;
+    assign m_axi_harq_awcache = '0;
+    assign m_axi_harq_awprot = '0;
+    assign m_axi_harq_awvalid = 1'b0;
+    assign m_axi_harq_wdata = '0;
+    assign m_axi_harq_wstrb = '0;
+    assign m_axi_harq_wlast = 1'b0;
+    assign m_axi_harq_wvalid = 1'b0;
+    assign m_axi_harq_bready = 1'b0;
+    assign m_axi_harq_arid = '0;
+    assign m_axi_harq_araddr = '0;
+    assign m_axi_harq_arlen = '0;
+    assign m_axi_harq_arsize = '0;
+    assign m_axi_harq_arburst = '0;
+    assign m_axi_harq_arcache = '0;
+    assign m_axi_harq_arprot = '0;
+    assign m_axi_harq_arvalid = 1'b0;
+    assign m_axi_harq_rready = 1'b0;
+  end
+
   // llr scaling and rate recovery
   uln_input_path #(
       .LANES(LANES)
   ) u_input (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd(fill),
+      .cmd(fill_rr),
       .llr_rd(data_rd[RD_LLR]),
       .csi_rd(data_rd[RD_CSI]),
       .bank(bank)
   );
 
-  // decoder core
-  uln_dec_core #(
-      .LANES(LANES),
-      .RETRY_EN(RETRY_EN),
-      .CORE_ID(0)
-  ) u_core0 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fill(bank),
-      .ctl(core[0]),
-      .kill(kill)
-  );
+  // decoder cores
+  // both load ports fan out to every core, and a core returns zero read data unless it was addressed
+  typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
+
+  column_t fill_rd_part[NUM_CORES];
+  column_t comb_rd_part[NUM_CORES];
+
+  for (genvar index = 0; index < NUM_CORES; index++) begin : g_core
+    assign core_fill[index].core = bank.core;
+    assign core_fill[index].rd_en = bank.rd_en;
+    assign core_fill[index].rd_bank = bank.rd_bank;
+    assign core_fill[index].rd_col = bank.rd_col;
+    assign core_fill[index].wr_en = bank.wr_en;
+    assign core_fill[index].wr_bank = bank.wr_bank;
+    assign core_fill[index].wr_col = bank.wr_col;
+    assign core_fill[index].wr_data = bank.wr_data;
+    assign fill_rd_part[index] = core_fill[index].rd_data;
+
+    assign core_comb[index].core = comb_bank.core;
+    assign core_comb[index].rd_en = comb_bank.rd_en;
+    assign core_comb[index].rd_bank = comb_bank.rd_bank;
+    assign core_comb[index].rd_col = comb_bank.rd_col;
+    assign core_comb[index].wr_en = comb_bank.wr_en;
+    assign core_comb[index].wr_bank = comb_bank.wr_bank;
+    assign core_comb[index].wr_col = comb_bank.wr_col;
+    assign core_comb[index].wr_data = comb_bank.wr_data;
+    assign comb_rd_part[index] = core_comb[index].rd_data;
+
+    uln_dec_core #(
+        .LANES(LANES),
+        .RETRY_EN(RETRY_EN),
+        .CORE_ID(index)
+    ) u_core (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .fill (core_fill[index]),
+        .comb (core_comb[index]),
+        .ctl  (core[index]),
+        .kill (kill)
+    );
+  end
+
+  always_comb begin
+    bank.rd_data = '0;
+    comb_bank.rd_data = '0;
+    for (int index = 0; index < NUM_CORES; index++) begin
+      bank.rd_data = bank.rd_data | fill_rd_part[index];
+      comb_bank.rd_data = comb_bank.rd_data | comb_rd_part[index];
+    end
+  end
 
   // concatenation, payload and reports
   uln_cb_concat #(
@@ -322,31 +555,7 @@ module uln_top
       .kill(kill),
       .out_wr(data_wr[WR_PAYLOAD]),
       .report_wr(data_wr[WR_REPORT]),
-      .done(job_done)
+      .done(dec_done)
   );
-
-  // harq master held idle until the combiner is built
-  assign m_axi_harq_awid = '0;
-  assign m_axi_harq_awaddr = '0;
-  assign m_axi_harq_awlen = '0;
-  assign m_axi_harq_awsize = '0;
-  assign m_axi_harq_awburst = '0;
-  assign m_axi_harq_awcache = '0;
-  assign m_axi_harq_awprot = '0;
-  assign m_axi_harq_awvalid = 1'b0;
-  assign m_axi_harq_wdata = '0;
-  assign m_axi_harq_wstrb = '0;
-  assign m_axi_harq_wlast = 1'b0;
-  assign m_axi_harq_wvalid = 1'b0;
-  assign m_axi_harq_bready = 1'b0;
-  assign m_axi_harq_arid = '0;
-  assign m_axi_harq_araddr = '0;
-  assign m_axi_harq_arlen = '0;
-  assign m_axi_harq_arsize = '0;
-  assign m_axi_harq_arburst = '0;
-  assign m_axi_harq_arcache = '0;
-  assign m_axi_harq_arprot = '0;
-  assign m_axi_harq_arvalid = 1'b0;
-  assign m_axi_harq_rready = 1'b0;
 
 endmodule

@@ -40,6 +40,7 @@ module tb_core
   logic [MAX_JOB_SLOTS-1:0] kill;
 
   uln_chan_fill_if #(.LANES(LANES)) fill ();
+  uln_chan_fill_if #(.LANES(LANES)) comb ();
   uln_core_if #(.LANES(LANES)) ctl ();
 
   uln_dec_core #(
@@ -50,9 +51,20 @@ module tb_core
       .clk  (clk),
       .rst_n(rst_n),
       .fill (fill),
+      .comb (comb),
       .ctl  (ctl),
       .kill (kill)
   );
+
+  // combine port idle in this bench
+  assign comb.core = 1'b0;
+  assign comb.rd_en = 1'b0;
+  assign comb.rd_bank = 1'b0;
+  assign comb.rd_col = '0;
+  assign comb.wr_en = 1'b0;
+  assign comb.wr_bank = 1'b0;
+  assign comb.wr_col = '0;
+  assign comb.wr_data = '0;
 
   initial begin
     clk = 1'b0;

@@ -96,6 +96,18 @@ module datapath_chan_bench
     assign fill.wr_col = fill_wr_col;
     assign fill.wr_data = fill_wr_data;
 
+    // combine port idle in this bench
+    uln_chan_fill_if #(.LANES(LANES)) comb ();
+
+    assign comb.core = 1'b0;
+    assign comb.rd_en = 1'b0;
+    assign comb.rd_bank = 1'b0;
+    assign comb.rd_col = '0;
+    assign comb.wr_en = 1'b0;
+    assign comb.wr_bank = 1'b0;
+    assign comb.wr_col = '0;
+    assign comb.wr_data = '0;
+
     uln_chan_mem #(
         .LANES(LANES),
         .CORE_ID(core),
@@ -104,6 +116,7 @@ module datapath_chan_bench
         .clk(clk),
         .rst_n(rst_n),
         .fill(fill.mem),
+        .comb(comb.mem),
         .rd_en(rd_en),
         .rd_bank(rd_bank),
         .rd_col(rd_col),

@@ -1,0 +1,1 @@
+rtl/enc/uln_enc_path.sv

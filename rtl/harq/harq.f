@@ -1,0 +1,1 @@
+rtl/harq/uln_harq_combine.sv
