@@ -79,6 +79,17 @@ def segment(a, bg, lbrm=False, tbs_lbrm=0):
                         k=k, f=k - kprime, n=n, ncb=ncb)
 
 
+def descriptor_error(seg, g, qm, layers, harq=False, harq_stride=0):
+    """Block-level rules of descriptor validation, checked after segmentation."""
+    if g // (qm * layers) < seg.c:
+        return "a block gets E_r = 0"
+    if seg.ncb <= seg.k - 2 * seg.zc:
+        return "Ncb ends at or before the end of the filler range"
+    if harq and seg.c * (-(-seg.ncb // 64) * 64) > harq_stride:
+        return "C S exceeds HARQ_STRIDE"
+    return None
+
+
 def block_lengths(g, c, qm, layers):
     unit = qm * layers
     symbols = g // unit

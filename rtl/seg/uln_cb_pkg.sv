@@ -6,6 +6,13 @@ package uln_cb_pkg;
   localparam int unsigned GROUP_LEN_W = $clog2(GROUP_BYTES + 1);
   localparam int unsigned PAYLOAD_BYTES_W = TBS_W - 3;
 
+  // ops of the read and pack pipeline
+  typedef enum logic [1:0] {
+    OP_SLICE,
+    OP_BLOCK_END,
+    OP_JOB_END
+  } op_kind_e;
+
   // payload beats and job ends, in stream order
   typedef struct packed {
     logic job_end;

@@ -18,23 +18,12 @@ module uln_seg_calc
     uln_blk_if.source blk
 );
 
-  import uln_code_rom_pkg::NUM_LIFT;
-  import uln_code_rom_pkg::LIFT_ZC;
-  import uln_code_rom_pkg::LIFT_SET;
-  import uln_code_rom_pkg::LIFT_A;
-  import uln_code_rom_pkg::LIFT_J;
-
   localparam int unsigned DIV_W = 32;
   localparam int unsigned MUL_B_W = 8;
   localparam int unsigned CB_CRC_BITS = 24;
   localparam int unsigned TB_CRC24_MIN = 3825;
   localparam int unsigned TBS_MAX_BG1 = MAX_BLOCKS * (KCB_BG1 - CB_CRC_BITS) - 24;
   localparam int unsigned TBS_MAX_BG2 = MAX_BLOCKS * (KCB_BG2 - CB_CRC_BITS) - 24;
-
-  // the combiner and the encoder are not part of this build yet, so their jobs are refused
-  // whatever HARQ_EN and ENCODER_EN say.
-  localparam bit ENCODER_PRESENT = ENCODER_EN && 1'b0;
-  localparam bit COMBINER_PRESENT = HARQ_EN && 1'b0;
 
   typedef enum logic [4:0] {
     IDLE,
@@ -54,6 +43,10 @@ module uln_seg_calc
     LBRM_SUM,
     DIV_NCB,
     NCB_MIN,
+    NCB_SPAN,
+    NCB_CHECK,
+    MUL_STRIDE,
+    STRIDE_CHECK,
     MUL_K0,
     DIV_K0,
     MUL_K0_ZC,
@@ -98,8 +91,6 @@ module uln_seg_calc
   logic [BLOCK_W-1:0] blocks;
   logic [TBS_W-1:0] b_prime;
   logic [K_W-1:0] k_prime;
-  logic [NUM_LIFT-1:0] lift_ge;
-  logic [NUM_LIFT-1:0] lift_first;
   logic [ZC_W-1:0] zc;
   logic [SET_W-1:0] set_idx;
   logic [3:0] zc_a;
@@ -109,6 +100,9 @@ module uln_seg_calc
   logic [DIV_W-1:0] lbrm_limit;
   logic [N_W-1:0] ncb;
   logic [DIV_W-1:0] ncb_quotient;
+  logic [N_W:0] ncb_end;
+  logic [31:0] harq_block_bytes;
+  logic [31:0] harq_bytes;
   logic [DIV_W-1:0] k0_product;
   logic [7:0] k0_quotient;
   logic [N_W-1:0] k0;
@@ -121,29 +115,7 @@ module uln_seg_calc
   logic [31:0] e_lo;
   logic [31:0] e_hi;
 
-  // block emission
   logic [BLOCK_W-1:0] block;
-  logic [BLOCK_W-1:0] lo_left;
-  logic use_hi;
-  logic [31:0] llr_sum;
-  logic [31:0] csi_sum;
-
-  // token register
-  logic out_valid;
-  uln_tok_kind_e out_kind;
-  logic [SLOT_W-1:0] out_slot;
-  uln_blk_params_t out_params;
-  logic [31:0] out_llr_offset;
-  logic [31:0] out_csi_offset;
-  logic [7:0] out_end_status;
-
-  assign blk.valid = out_valid;
-  assign blk.kind = out_kind;
-  assign blk.slot = out_slot;
-  assign blk.params = out_params;
-  assign blk.llr_offset = out_llr_offset;
-  assign blk.csi_offset = out_csi_offset;
-  assign blk.end_status = out_end_status;
 
   assign job.ready = (state == IDLE);
 
@@ -151,10 +123,9 @@ module uln_seg_calc
   logic out_free;
   logic b_over_kcb;
 
-  assign b_over_kcb = b_size > (bg2 ? TBS_W'(KCB_BG2) : TBS_W'(KCB_BG1));
+  assign b_over_kcb  = b_size > (bg2 ? TBS_W'(KCB_BG2) : TBS_W'(KCB_BG1));
 
   assign slot_killed = kill[slot];
-  assign out_free = !out_valid || blk.ready;
 
   // shared divider
   logic div_start_valid;
@@ -223,19 +194,16 @@ module uln_seg_calc
       .remainder(div_remainder)
   );
 
-  // shift-add multiplier, one multiplier bit per cycle
+  // shift-add multiplier
   logic mul_state;
-  logic mul_busy;
   logic mul_done;
   logic [31:0] mul_acc;
-  logic [31:0] mul_a;
-  logic [MUL_B_W-1:0] mul_b;
   logic [31:0] mul_a_init;
   logic [MUL_B_W-1:0] mul_b_init;
 
   assign mul_state = (state == MUL_CRC) || (state == MUL_K) || (state == MUL_N) ||
-      (state == MUL_K0) || (state == MUL_K0_ZC) || (state == MUL_SYMBOLS) || (state == MUL_E);
-  assign mul_done = mul_busy && (mul_b == '0);
+      (state == MUL_STRIDE) || (state == MUL_K0) || (state == MUL_K0_ZC) ||
+      (state == MUL_SYMBOLS) || (state == MUL_E);
 
   always_comb begin
     mul_a_init = '0;
@@ -252,6 +220,10 @@ module uln_seg_calc
       MUL_N: begin
         mul_a_init = 32'(zc);
         mul_b_init = bg2 ? MUL_B_W'(BG2_COLS - 2) : MUL_B_W'(BG1_COLS - 2);
+      end
+      MUL_STRIDE: begin
+        mul_a_init = harq_block_bytes;
+        mul_b_init = MUL_B_W'(blocks);
       end
       MUL_K0: begin
         mul_a_init = 32'(ncb);
@@ -273,27 +245,19 @@ module uln_seg_calc
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mul_busy <= 1'b0;
-    end else begin
-      mul_busy <= mul_state && !mul_done && !slot_killed;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_state && !mul_busy) begin
-      mul_acc <= '0;
-      mul_a   <= mul_a_init;
-      mul_b   <= mul_b_init;
-    end else if (mul_busy) begin
-      if (mul_b[0]) begin
-        mul_acc <= mul_acc + mul_a;
-      end
-      mul_a <= {mul_a[30:0], 1'b0};
-      mul_b <= mul_b >> 1;
-    end
-  end
+  uln_seg_mul #(
+      .A_W(32),
+      .B_W(MUL_B_W)
+  ) u_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(mul_state),
+      .cancel(slot_killed),
+      .a_init(mul_a_init),
+      .b_init(mul_b_init),
+      .done(mul_done),
+      .product(mul_acc)
+  );
 
   // starting position numerators per redundancy version
   function automatic logic [MUL_B_W-1:0] k0_numerator(input logic bg2_sel,
@@ -315,7 +279,7 @@ module uln_seg_calc
 
   always_comb begin
     opcode_bad = (opcode != OP_DECODE) && (opcode != OP_ENCODE);
-    unsupported = ((opcode == OP_ENCODE) && !ENCODER_PRESENT) || (harq_en && !COMBINER_PRESENT) ||
+    unsupported = ((opcode == OP_ENCODE) && !ENCODER_EN) || (harq_en && !HARQ_EN) ||
         (retry_en && !RETRY_EN);
     tbs_bad = (tbs == '0) || (tbs[2:0] != '0) ||
         (tbs > (bg2 ? 32'(TBS_MAX_BG2) : 32'(TBS_MAX_BG1)));
@@ -323,64 +287,27 @@ module uln_seg_calc
     fields_bad = qm_bad || (max_iter == '0) || (g == '0) || (lbrm_en && (tbs_lbrm == '0));
   end
 
-  // lifting size search, the table is in ascending order so lift_ge is a thermometer code
-  logic [ZC_W-1:0] lift_zc;
-  logic [SET_W-1:0] lift_set;
-  logic [3:0] lift_a;
-  logic [2:0] lift_j;
-
-  always_comb begin
-    lift_zc  = '0;
-    lift_set = '0;
-    lift_a   = '0;
-    lift_j   = '0;
-    for (int i = 0; i < NUM_LIFT; i++) begin
-      lift_zc |= lift_first[i] ? LIFT_ZC[i] : '0;
-      lift_set |= lift_first[i] ? LIFT_SET[i] : '0;
-      lift_a |= lift_first[i] ? LIFT_A[i] : '0;
-      lift_j |= lift_first[i] ? LIFT_J[i] : '0;
-    end
-  end
-
-  // Kb is 22 for BG1, and 10, 9, 8 or 6 for BG2 by the size of B
-  always_ff @(posedge clk) begin
-    if (state == ZC_COMPARE) begin
-      for (int i = 0; i < NUM_LIFT; i++) begin
-        logic [K_W-1:0] threshold;
-        unique case (kb_sel)
-          3'd1: threshold = K_W'(10 * LIFT_ZC[i]);
-          3'd2: threshold = K_W'(9 * LIFT_ZC[i]);
-          3'd3: threshold = K_W'(8 * LIFT_ZC[i]);
-          3'd4: threshold = K_W'(6 * LIFT_ZC[i]);
-          default: threshold = K_W'(22 * LIFT_ZC[i]);
-        endcase
-        lift_ge[i] <= threshold >= k_prime;
-      end
-    end
-    if (state == ZC_PICK) begin
-      lift_first <= lift_ge & ~{lift_ge[NUM_LIFT-2:0], 1'b0};
-    end
-    if (state == ZC_LOAD) begin
-      zc <= lift_zc;
-      set_idx <= lift_set;
-      zc_a <= lift_a;
-      zc_j <= lift_j;
-    end
-  end
+  uln_seg_lift u_lift (
+      .clk(clk),
+      .compare(state == ZC_COMPARE),
+      .pick(state == ZC_PICK),
+      .load(state == ZC_LOAD),
+      .kb_sel(kb_sel),
+      .k_prime(k_prime),
+      .zc(zc),
+      .set_idx(set_idx),
+      .zc_a(zc_a),
+      .zc_j(zc_j)
+  );
 
   // job sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= IDLE;
       div_started <= 1'b0;
-      out_valid <= 1'b0;
       status <= ST_OK;
       blocks_known <= 1'b0;
     end else begin
-      if (out_valid && blk.ready) begin
-        out_valid <= 1'b0;
-      end
-
       if (div_start_valid && div_start_ready) begin
         div_started <= 1'b1;
       end
@@ -449,13 +376,36 @@ module uln_seg_calc
           end
         end
 
-        MUL_N: if (mul_done) state <= lbrm_en ? LBRM_SUM : MUL_K0;
+        MUL_N: if (mul_done) state <= lbrm_en ? LBRM_SUM : NCB_SPAN;
 
         LBRM_SUM: state <= DIV_NCB;
 
         DIV_NCB: if (div_finish) state <= NCB_MIN;
 
-        NCB_MIN: state <= MUL_K0;
+        NCB_MIN: state <= NCB_SPAN;
+
+        NCB_SPAN: state <= NCB_CHECK;
+
+        // the circular buffer must reach past the filler into the parity columns
+        NCB_CHECK: begin
+          if (ncb_end <= (N_W + 1)'(k)) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else begin
+            state <= harq_en ? MUL_STRIDE : MUL_K0;
+          end
+        end
+
+        MUL_STRIDE: if (mul_done) state <= STRIDE_CHECK;
+
+        STRIDE_CHECK: begin
+          if (harq_bytes > harq_stride) begin
+            status <= ST_DESC_ERROR;
+            state  <= JOB_END;
+          end else begin
+            state <= MUL_K0;
+          end
+        end
 
         MUL_K0: if (mul_done) state <= DIV_K0;
 
@@ -476,7 +426,8 @@ module uln_seg_calc
 
         DIV_E: begin
           if (div_finish) begin
-            if (div_quotient[DIV_W-1:E_W] != '0) begin
+            // fewer symbols than blocks would leave a block with E_r = 0
+            if ((div_quotient[DIV_W-1:E_W] != '0) || (div_quotient == '0)) begin
               status <= ST_DESC_ERROR;
               state  <= JOB_END;
             end else begin
@@ -507,18 +458,11 @@ module uln_seg_calc
               state  <= JOB_END;
             end else if (block == blocks) begin
               state <= JOB_END;
-            end else begin
-              out_valid <= 1'b1;
             end
           end
         end
 
-        JOB_END: begin
-          if (out_free) begin
-            out_valid <= 1'b1;
-            state <= IDLE;
-          end
-        end
+        JOB_END: if (out_free) state <= IDLE;
 
         default: state <= IDLE;
       endcase
@@ -623,6 +567,13 @@ module uln_seg_calc
 
       NCB_MIN: if (ncb_quotient < DIV_W'(n)) ncb <= N_W'(ncb_quotient);
 
+      NCB_SPAN: begin
+        ncb_end <= (N_W + 1)'(ncb) + (N_W + 1)'({zc, 1'b0});
+        harq_block_bytes <= 32'({(N_W - 5)'(ncb[N_W-1:6]) + (N_W - 5)'(ncb[5:0] != '0), 6'd0});
+      end
+
+      MUL_STRIDE: if (mul_done) harq_bytes <= mul_acc;
+
       MUL_K0: if (mul_done) k0_product <= mul_acc;
 
       DIV_K0: if (div_finish) k0_quotient <= 8'(div_quotient);
@@ -667,7 +618,6 @@ module uln_seg_calc
     params.n = n;
     params.ncb = ncb;
     params.k0 = k0;
-    params.e = use_hi ? E_W'(e_hi) : E_W'(e_lo);
     params.qm = qm;
     params.tb_crc_in_block = (blocks == BLOCK_W'(1));
     params.tb_crc24 = (tbs >= 32'(TB_CRC24_MIN));
@@ -676,58 +626,33 @@ module uln_seg_calc
     params.retry_offset = retry_offset;
     params.early_term_en = early_term_en;
     params.retry_en = retry_en;
-    params.block = block;
     params.blocks = blocks;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      block   <= '0;
-      lo_left <= '0;
-      use_hi  <= 1'b0;
-      llr_sum <= '0;
-      csi_sum <= '0;
-    end else if (state == E_CHECK) begin
-      block   <= '0;
-      lo_left <= lo_blocks;
-      use_hi  <= (lo_blocks == '0);
-      llr_sum <= '0;
-      csi_sum <= '0;
-    end else if (state == EMIT && out_free && !slot_killed && (block != blocks)) begin
-      block   <= block + 1'b1;
-      lo_left <= lo_left - 1'b1;
-      if (lo_left == BLOCK_W'(1)) begin
-        use_hi <= 1'b1;
-      end
-      llr_sum <= llr_sum + (use_hi ? e_hi : e_lo);
-      csi_sum <= csi_sum + (use_hi ? sym_hi : sym_lo);
-    end
-  end
+  uln_seg_emit u_emit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(state == E_CHECK),
+      .emit_block((state == EMIT) && out_free && !slot_killed && (block != blocks)),
+      .emit_end((state == JOB_END) && out_free),
+      .slot(slot),
+      .base_params(params),
+      .lo_blocks(lo_blocks),
+      .e_lo(e_lo),
+      .e_hi(e_hi),
+      .sym_lo(sym_lo),
+      .sym_hi(sym_hi),
+      .blocks_known(blocks_known),
+      .status(status),
+      .out_free(out_free),
+      .block(block),
+      .blk(blk)
+  );
 
-  always_ff @(posedge clk) begin
-    if (state == EMIT && out_free && !slot_killed && (block != blocks)) begin
-      out_kind <= TOK_BLOCK;
-      out_slot <= slot;
-      out_params <= params;
-      out_llr_offset <= llr_sum;
-      out_csi_offset <= csi_sum;
-      out_end_status <= ST_OK;
-    end else if (state == JOB_END && out_free) begin
-      out_kind <= TOK_JOB_END;
-      out_slot <= slot;
-      out_params <= '0;
-      out_params.blocks <= blocks_known ? blocks : '0;
-      out_llr_offset <= '0;
-      out_csi_offset <= '0;
-      out_end_status <= status;
-    end
-  end
-
-  // harq_stride is only needed for the stride check of combining jobs, which are refused,
-  // and the ring position of a job matters only to the completion
+  // the ring position of a job matters only to the completion
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{harq_stride, job.job.queue_id, job.job.ring_index, job.job.seq};
+  assign unused_inputs = ^{job.job.queue_id, job.job.ring_index, job.job.seq};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -20,7 +20,11 @@ DEFAULT_OFFSETS = {1: (2, 1), 2: (3, 4)}
 K0_NUMERATOR = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
 
 FIELDS = ("opcode bg2 rv qm layers_minus1 early_term retry csi harq report offset_override "
-          "retry_offset_override lbrm tbs g max_iter offset retry_offset tbs_lbrm kill_after").split()
+          "retry_offset_override lbrm tbs g max_iter offset retry_offset tbs_lbrm harq_stride "
+          "kill_after").split()
+
+# encoder and combiner built, per lane setting
+FEATURES = {384: True, 96: False}
 
 
 def lifting(zc):
@@ -30,15 +34,15 @@ def lifting(zc):
     raise ValueError(zc)
 
 
-def expect(desc, lanes, retry_built=True):
+def expect(desc, lanes, features, retry_built=True):
     """Return (status, blocks, list of block dicts) for one descriptor."""
     qm = desc["qm"]
     layers = desc["layers_minus1"] + 1
     bgn = 2 if desc["bg2"] else 1
     if desc["opcode"] not in (1, 2):
         return ST_DESC_ERROR, 0, []
-    # encoder and combiner are not in the build
-    if desc["opcode"] == 2 or desc["harq"] or (desc["retry"] and not retry_built):
+    missing = not features and (desc["opcode"] == 2 or desc["harq"])
+    if missing or (desc["retry"] and not retry_built):
         return ST_UNSUPPORTED, 0, []
     a = desc["tbs"]
     if a == 0 or a % 8 or a >= 2**32:
@@ -61,11 +65,20 @@ def expect(desc, lanes, retry_built=True):
     ncb = n
     if desc["lbrm"]:
         ncb = min(n, (3 * desc["tbs_lbrm"]) // (2 * c))
+    # the buffer must reach past the filler range, which ends at K - 2 Zc
+    if ncb <= k - 2 * zc:
+        return ST_DESC_ERROR, c, []
+    # each block of HARQ soft bits starts on a 64-byte boundary
+    if desc["harq"] and c * (-(-ncb // 64) * 64) > desc["harq_stride"]:
+        return ST_DESC_ERROR, c, []
     k0 = (K0_NUMERATOR[bgn][desc["rv"]] * ncb // n) * zc
     g = desc["g"]
     if g % (qm * layers):
         return ST_DESC_ERROR, c, []
     symbols = g // (qm * layers)
+    # a block with no coded bits
+    if symbols < c:
+        return ST_DESC_ERROR, c, []
     e_list = []
     for r in range(c):
         if r <= c - (symbols % c) - 1:
@@ -113,14 +126,18 @@ def base_desc(rng):
     crc_len = 24 if tbs > 3824 else 16
     c = int(getCBSInfo(tbs + crc_len, 2 if bg2 else 1)["C"])
     sym = rng.randint(c, c * rng.choice((40, 400, 4000, 20000)))
+    if rng.random() < 0.5:
+        tbs_lbrm = rng.randint(1, 2**22)
+    else:
+        tbs_lbrm = int(tbs * rng.uniform(0.5, 3.0)) + 8
     return dict(opcode=1, bg2=int(bg2), rv=rng.randint(0, 3), qm=qm,
                 layers_minus1=layers_minus1, early_term=rng.randint(0, 1),
                 retry=rng.randint(0, 1), csi=rng.randint(0, 1), harq=0, report=rng.randint(0, 1),
                 offset_override=rng.randint(0, 1), retry_offset_override=rng.randint(0, 1),
                 lbrm=int(rng.random() < 0.3), tbs=tbs, g=sym * qm * (layers_minus1 + 1),
                 max_iter=rng.randint(1, 63), offset=rng.randint(0, 31),
-                retry_offset=rng.randint(0, 31), tbs_lbrm=rng.randint(1, 2**22),
-                kill_after=-1)
+                retry_offset=rng.randint(0, 31), tbs_lbrm=tbs_lbrm,
+                harq_stride=64 * rng.randint(0, 2**20), kill_after=-1)
 
 
 def directed(rng):
@@ -149,7 +166,26 @@ def directed(rng):
     add(opcode=0)
     add(opcode=3)
     add(opcode=2)
+    add(opcode=2, bg2=0, tbs=100000, lbrm=1, tbs_lbrm=100000, rv=2)
+    add(opcode=2, bg2=1, tbs=600, rv=3, qm=4, layers_minus1=1, g=8 * 333)
     add(harq=1)
+    # harq stride: C S against HARQ_STRIDE, at and one word below the need
+    add(harq=1, bg2=0, tbs=100000, lbrm=0, qm=2, layers_minus1=0, g=24000,
+        harq_stride=12 * 25344)
+    add(harq=1, bg2=0, tbs=100000, lbrm=0, qm=2, layers_minus1=0, g=24000,
+        harq_stride=12 * 25344 - 64)
+    add(harq=1, bg2=1, tbs=200, lbrm=1, tbs_lbrm=420, harq_stride=640, qm=2, layers_minus1=0, g=2000)
+    add(harq=1, bg2=1, tbs=200, lbrm=1, tbs_lbrm=420, harq_stride=576, qm=2, layers_minus1=0, g=2000)
+    add(harq=1, harq_stride=0)
+    # limited buffer at the end of the filler range and one position past it
+    add(bg2=1, tbs=200, lbrm=1, tbs_lbrm=149, rv=0, qm=2, layers_minus1=0, g=2000)
+    add(bg2=1, tbs=200, lbrm=1, tbs_lbrm=150, rv=0, qm=2, layers_minus1=0, g=2000)
+    add(bg2=1, tbs=200, lbrm=1, tbs_lbrm=151, rv=3, qm=2, layers_minus1=0, g=2000)
+    add(bg2=0, tbs=100000, lbrm=1, tbs_lbrm=1, rv=0, qm=2, layers_minus1=0, g=2000)
+    # symbols against blocks
+    add(bg2=0, tbs=100000, lbrm=0, qm=2, layers_minus1=1, g=4 * 11)
+    add(bg2=0, tbs=100000, lbrm=0, qm=2, layers_minus1=1, g=4 * 12)
+    add(bg2=0, tbs=100000, lbrm=0, qm=2, layers_minus1=1, g=4 * 13)
     add(tbs=0)
     add(tbs=12)
     add(qm=3)
@@ -186,7 +222,7 @@ def main():
         for desc in cases:
             out.write(" ".join(str(desc[f]) for f in FIELDS) + "\n")
             for lanes in args.lanes:
-                status, c, blocks = expect(desc, lanes)
+                status, c, blocks = expect(desc, lanes, FEATURES[lanes])
                 out.write(f"{status} {c} {len(blocks)}\n")
                 for blk in blocks:
                     out.write(" ".join(str(blk[key]) for key in BLOCK_KEYS) + "\n")

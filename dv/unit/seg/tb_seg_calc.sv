@@ -3,7 +3,8 @@ module tb_seg_calc;
 
   localparam int NUM_UNITS = 2;
   localparam int UNIT_LANES[NUM_UNITS] = '{384, 96};
-  localparam int NUM_FIELDS = 20;
+  localparam bit UNIT_FEATURES[NUM_UNITS] = '{1'b1, 1'b0};
+  localparam int NUM_FIELDS = 21;
   localparam int NUM_KEYS = 23;
   localparam int MAX_CASES = 1024;
   localparam int MAX_ROWS = 32768;
@@ -30,6 +31,7 @@ module tb_seg_calc;
     F_OFFSET,
     F_RETRY_OFFSET,
     F_TBS_LBRM,
+    F_HARQ_STRIDE,
     F_KILL_AFTER
   } field_e;
 
@@ -167,9 +169,13 @@ module tb_seg_calc;
     uln_job_if job ();
     uln_blk_if blk ();
     logic [MAX_JOB_SLOTS-1:0] kill;
+    logic [31:0] harq_stride;
 
+    // the first unit has the encoder and the combiner, the second has neither
     uln_seg_calc #(
-        .LANES(UNIT_LANES[u])
+        .LANES(UNIT_LANES[u]),
+        .ENCODER_EN(UNIT_FEATURES[u]),
+        .HARQ_EN(UNIT_FEATURES[u])
     ) dut (
         .clk(clk),
         .rst_n(rst_n),
@@ -178,7 +184,7 @@ module tb_seg_calc;
         .retry_offset_bg1(5'd1),
         .offset_bg2(5'd3),
         .retry_offset_bg2(5'd4),
-        .harq_stride(32'h0010_0000),
+        .harq_stride(harq_stride),
         .kill(kill),
         .blk(blk)
     );
@@ -191,6 +197,7 @@ module tb_seg_calc;
       job.job = '0;
       blk.ready = 1'b0;
       kill = '0;
+      harq_stride = '0;
       max_latency[u] = 0;
       wait (rst_n);
       @(posedge clk);
@@ -208,6 +215,7 @@ module tb_seg_calc;
         job.valid <= 1'b1;
         job.slot  <= SLOT_W'(slot);
         job.job   <= make_job(c);
+        harq_stride <= 32'(desc_field[c][F_HARQ_STRIDE]);
         // ready is sampled mid-cycle, the handshake is the next rising edge
         do @(negedge clk); while (!job.ready);
         @(posedge clk);
