@@ -5,10 +5,9 @@ module uln_dma_master
     parameter int unsigned NUM_WR = 4,
     parameter int unsigned RD_ID_BASE = 0,
     parameter int unsigned WR_ID_BASE = 4,
+    // clients whose bursts belong to a job slot, counted as busy and dropped by a kill
     parameter logic [NUM_RD-1:0] RD_BUSY_MASK = '1,
     parameter logic [NUM_WR-1:0] WR_BUSY_MASK = '1,
-    parameter logic [NUM_RD-1:0] RD_KILL_MASK = '1,
-    parameter logic [NUM_WR-1:0] WR_KILL_MASK = '1,
     parameter logic [NUM_RD-1:0][31:0] RD_BUF_BEATS = {NUM_RD{32'd128}},
     parameter logic [NUM_WR-1:0][31:0] WR_BUF_BEATS = {NUM_WR{32'd128}}
 ) (
@@ -154,7 +153,7 @@ module uln_dma_master
       .NUM(NUM_RD),
       .ID_BASE(RD_ID_BASE),
       .BUSY_MASK(RD_BUSY_MASK),
-      .KILL_MASK(RD_KILL_MASK),
+      .KILL_MASK(RD_BUSY_MASK),
       .BUF_BEATS(RD_BUF_BEATS)
   ) u_rd (
       .clk(clk),
@@ -195,7 +194,7 @@ module uln_dma_master
       .NUM(NUM_WR),
       .ID_BASE(WR_ID_BASE),
       .BUSY_MASK(WR_BUSY_MASK),
-      .KILL_MASK(WR_KILL_MASK),
+      .KILL_MASK(WR_BUSY_MASK),
       .BUF_BEATS(WR_BUF_BEATS)
   ) u_wr (
       .clk(clk),

@@ -215,8 +215,6 @@ module uln_top
       .WR_ID_BASE(4),
       .RD_BUSY_MASK(4'b1110),
       .WR_BUSY_MASK(4'b0111),
-      .RD_KILL_MASK(4'b1110),
-      .WR_KILL_MASK(4'b0111),
       .RD_BUF_BEATS({32'd64, 32'd64, 32'd320, 32'd192})
   ) u_dma_data (
       .clk(clk),
@@ -380,8 +378,6 @@ module uln_top
         .WR_ID_BASE(1),
         .RD_BUSY_MASK(1'b1),
         .WR_BUSY_MASK(1'b1),
-        .RD_KILL_MASK(1'b1),
-        .WR_KILL_MASK(1'b1),
         .RD_BUF_BEATS({32'd128})
     ) u_dma_harq (
         .clk(clk),

@@ -768,16 +768,17 @@ module uln_dma_tb;
              slot_error_count[RD_ERROR_SLOT], slot_error_count[WR_ERROR_SLOT]);
   endtask
 
-  // kill one slot while its requests are queued, other slots keep running
+  // kill one slot while its requests are queued on read client 2 and write client 2, other
+  // slots keep running
   task automatic phase_kill();
     int unsigned rd_errors_before = rd_error_beats[2];
-    int unsigned wr_errors_before = wr_done_errors[3];
+    int unsigned wr_errors_before = wr_done_errors[2];
     int unsigned beats_before = rd_beats[2];
     set_knobs(1'b1);
     for (int n = 0; n < 6; n++) begin
       rd_todo[2].push_back(
           make_xfer(KILL_RD_BASE + n * 65536, 65536, $urandom_range(20000, 9000), KILL_SLOT, 1'b1));
-      wr_todo[3].push_back(
+      wr_todo[2].push_back(
           make_xfer(KILL_WR_BASE + n * 65536, 65536, $urandom_range(20000, 9000), KILL_SLOT, 1'b1));
     end
     for (int n = 0; n < 10; n++) begin
@@ -785,10 +786,13 @@ module uln_dma_tb;
         rd_todo[client].push_back(make_xfer(
                                   client * RD_REGION, RD_REGION, draw_len(), normal_slot(), 1'b0));
       end
-      for (int client = 0; client < 3; client++) begin
+      for (int client = 0; client < 2; client++) begin
         wr_todo[client].push_back(
             make_xfer(WR_BASE + client * WR_REGION, WR_REGION, draw_len(), normal_slot(), 1'b0));
       end
+      // write client 3 is outside WR_BUSY_MASK, so the kill must leave its bursts alone
+      wr_todo[3].push_back(make_xfer(WR_BASE + 3 * WR_REGION, WR_REGION, draw_len(), KILL_SLOT, 1'b0
+                           ));
     end
     while (rd_beats[2] < beats_before + 40) begin
       @(posedge clk);
@@ -798,8 +802,8 @@ module uln_dma_tb;
     kill_watch = 1'b1;
 
     // the killed slot drains with the kill still held
-    while (rd_todo[2].size() != 0 || rd_open[2].size() != 0 || wr_todo[3].size() != 0 ||
-           wr_data_q[3].size() != 0 || wr_open[3].size() != 0 || wr_active[3]) begin
+    while (rd_todo[2].size() != 0 || rd_open[2].size() != 0 || wr_todo[2].size() != 0 ||
+           wr_data_q[2].size() != 0 || wr_open[2].size() != 0 || wr_active[2]) begin
       @(posedge clk);
     end
     repeat (2) @(posedge clk);
@@ -812,7 +816,7 @@ module uln_dma_tb;
     if (late_issues != 0) begin
       fail($sformatf("kill: %0d bursts of the killed slot issued after the kill", late_issues));
     end
-    if (rd_error_beats[2] == rd_errors_before || wr_done_errors[3] == wr_errors_before) begin
+    if (rd_error_beats[2] == rd_errors_before || wr_done_errors[2] == wr_errors_before) begin
       fail("kill: no request of the killed slot was cut short");
     end
     compare_memory(KILL_WR_BASE, KILL_REGION, "kill");
@@ -821,12 +825,12 @@ module uln_dma_tb;
     old_byte.delete();
     sync_from_mem(KILL_WR_BASE, KILL_REGION);
     $display("kill: %0d read beats zeroed, %0d writes done with error",
-             rd_error_beats[2] - rd_errors_before, wr_done_errors[3] - wr_errors_before);
+             rd_error_beats[2] - rd_errors_before, wr_done_errors[2] - wr_errors_before);
 
     // the slot works again once the kill is released
     for (int n = 0; n < 6; n++) begin
       rd_todo[2].push_back(make_xfer(KILL_RD_BASE, KILL_REGION, draw_len(), KILL_SLOT, 1'b0));
-      wr_todo[3].push_back(make_xfer(KILL_WR_BASE, KILL_REGION, draw_len(), KILL_SLOT, 1'b0));
+      wr_todo[2].push_back(make_xfer(KILL_WR_BASE, KILL_REGION, draw_len(), KILL_SLOT, 1'b0));
     end
     wait_drained("after kill");
     compare_memory(KILL_WR_BASE, KILL_REGION, "after kill");
