@@ -9,3 +9,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/top/uln_top.sv" -match "*ENCODER_EN*"
 lint_off -rule UNUSEDPARAM -file "*rtl/top/uln_top.sv" -match "*HARQ_EN*"
 // a descriptor fetch is one whole beat, so the fetch client reads neither the byte count nor the last flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/uln_dma_rd_if.sv" -match "*rsp_last*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/uln_dma_rd_if.sv" -match "*rsp_count*"

@@ -1,7 +1,7 @@
 # data mover lint: each engine alone and as on the HARQ master, the top through the unit testbench
 
 DMA_RTL = $(shell $(PYTHON) scripts/flist.py rtl/uln.f) $(shell cat rtl/dma/dma.f rtl/chk/uln_dma_chk.f)
-DMA_VLINT = $(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt rtl/dma/dma.vlt $(DMA_RTL)
+DMA_VLINT = $(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt $(DMA_RTL)
 
 .PHONY: lint-dma
 lint: lint-dma

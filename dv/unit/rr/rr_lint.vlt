@@ -2,5 +2,3 @@
 // the unit is linted as top, so its interface ports have no driver or load outside it
 lint_off -rule UNDRIVEN -file "*rtl/if/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
-// package constants are shared by every unit and not all of them are used here
-lint_off -rule UNUSEDPARAM -file "*rtl/uln_pkg.sv"
