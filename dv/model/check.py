@@ -101,7 +101,10 @@ def rate_cases():
     return [(1, 24, 134, 0, 2), (1, 24, 900, 1, 2), (1, 640, 1200, 2, 4), (1, 640, 5000, 3, 2),
             (1, 2040, 3000, 1, 6), (1, 8424, 12000, 3, 8), (1, 15976, 19000, 2, 2), (1, 24000, 40002, 1, 6),
             (2, 24, 3200, 0, 2), (2, 104, 1000, 2, 1), (2, 168, 372, 3, 4), (2, 600, 2400, 1, 8),
-            (2, 3000, 5000, 0, 2), (2, 6000, 8000, 3, 4), (2, 9000, 30000, 2, 6)]
+            (2, 3000, 5000, 0, 2), (2, 6000, 8000, 3, 4), (2, 9000, 30000, 2, 6),
+            # maximum filler on every rv, G not a multiple of 8, the CRC16 and CRC24A limits
+            (2, 104, 1001, 0, 1), (2, 104, 1001, 1, 1), (2, 104, 1001, 2, 1), (2, 104, 1001, 3, 1),
+            (2, 200, 1234, 2, 2), (2, 200, 1002, 2, 6), (1, 3824, 7650, 0, 2), (1, 3840, 7500, 1, 4)]
 
 
 def mod_name(qm):
@@ -166,6 +169,24 @@ def check_limited_buffer(tally, rng):
         llr = np.where(coded == 0, 40, -40).astype(np.int8).tobytes()
         result = jobmodel.decode_job(job, llr)
         tally.expect("limited buffer decode", result.payload == payload and result.tb_crc_ok, f"bg {bg} A {a}")
+
+
+def check_harq_combining(tally, rng):
+    # two transmissions against the sum of py3gpp's rate recovery, filler stored as +127
+    for bg, a, g, rvs, qm in [(2, 104, 500, (0, 2), 2), (2, 200, 900, (3, 1), 4), (2, 104, 1200, (0, 0), 1)]:
+        seg = params.segment(a, bg)
+        store = jobmodel.HarqStore()
+        expected = np.zeros(seg.ncb)
+        for number, rv in enumerate(rvs):
+            job = jobmodel.Job(bg2=int(bg == 2), tbs=a, g=g, rv=rv, qm=qm, harq=1, harq_first=int(number == 0),
+                               harq_pid=7, scale=256)
+            llrs = rng.integers(-3, 4, g)
+            jobmodel.decode_job(job, llrs.astype(np.int8).tobytes(), harq_store=store)
+            ref = nrRateRecoverLDPC(llrs.astype(np.float64), a, 0.2, rv, mod_name(qm), 1, seg.c)[:, 0]
+            expected = expected + ref
+        expected = np.where(np.isinf(expected), 127, np.clip(expected, -127, 127))
+        tally.expect("HARQ combining", np.array_equal(store.read(7, 0, seg.ncb), expected),
+                     f"bg {bg} A {a} G {g} rv {rvs} Qm {qm}")
 
 
 def literal_accumulate(llrs, seg, k0, qm):
@@ -251,7 +272,7 @@ def main():
     tally = Tally()
     print(f"layer order: {code.schedule_source()}")
     for step in (check_crc, check_segmentation, check_encoding, check_rate_matching, check_rate_recovery,
-                 check_limited_buffer, check_accumulation, check_decoding):
+                 check_limited_buffer, check_accumulation, check_harq_combining, check_decoding):
         step(tally, rng)
     check_worked_examples(tally)
     print(f"{time.time() - start:.1f} s")

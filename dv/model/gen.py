@@ -8,7 +8,7 @@ import numpy as np
 
 from . import channel, code, job as jobmodel, params, ratematch, reference, vecio
 
-BASE_SEED = {"cases": 1, "bulk": 1000}
+BASE_SEED = {"cases": 1, "bulk": 1000, "harq": 2000, "encode": 3000}
 
 
 def model_rate_match(seg, job):
@@ -384,6 +384,143 @@ def build_bulk(vs):
                       "awgn", 5.0, 4000, blk="throughput.blk")
 
 
+def harq_stored(store, job, seg):
+    return b"".join(store.read(job.harq_pid, r, seg.ncb).astype(np.int8).tobytes() for r in range(seg.c))
+
+
+def harq_decode(vs, vec, job, llr, store):
+    job = copy.copy(job)
+    job.op = 1
+    job.tag = vs._tag(vec)
+    result = jobmodel.decode_job(job, llr, b"", vs.regs, store)
+    vs._lines(vec).extend(vecio.job_lines(job, llr, b"", result.payload, result.reports,
+                                          vecio.decode_cpl(result), harq=harq_stored(store, job, result.seg)))
+    return result
+
+
+def channel_llrs(vs, job, snr, salt, payload=None):
+    rng = vs.rng(salt)
+    payload = payload if payload is not None else vs.payload(job, rng)
+    llr, _ = vs.llrs(job, payload, "awgn", snr, rng)
+    return llr, payload
+
+
+def find_combine_rescue(vs, first, second, snrs, salt0, tries=400):
+    """Two transmissions of one payload where the first fails and the combination passes."""
+    for attempt in range(tries):
+        rng = vs.rng(salt0 + attempt)
+        payload = vs.payload(first, rng)
+        snr = snrs[attempt % len(snrs)]
+        llr1, _ = vs.llrs(first, payload, "awgn", snr, rng)
+        llr2, _ = vs.llrs(second, payload, "awgn", snr, rng)
+        store = jobmodel.HarqStore()
+        one = jobmodel.decode_job(first, llr1, b"", vs.regs, store)
+        two = jobmodel.decode_job(second, llr2, b"", vs.regs, store)
+        if not one.tb_crc_ok and two.tb_crc_ok:
+            return llr1, llr2
+    raise RuntimeError(f"no pair rescued by combining found for {first}")
+
+
+def build_harq(vs):
+    # the testbench finds each case by its process number
+    J = jobmodel.Job
+    small, large = "harq.vec", "harq_large.vec"
+    store = jobmodel.HarqStore()
+
+    # pid 1 repeats rv 0, pid 2 sends rv 0 then rv 2
+    for pid, rv, salt in ((1, 0, 100), (2, 2, 600)):
+        first = sized(J(tbs=320, qm=2, harq=1, harq_first=1, harq_pid=pid, report=1, queue=pid), 0.75)
+        second = dataclasses.replace(first, harq_first=0, rv=rv)
+        llr1, llr2 = find_combine_rescue(vs, first, second, [-1.5, -1.0, -0.5, 0.0, 0.5], salt)
+        harq_decode(vs, small, first, llr1, store)
+        harq_decode(vs, small, second, llr2, store)
+
+    # pid 3 and 4 start mid-buffer on an empty soft buffer
+    for pid, rv in ((3, 2), (4, 3)):
+        job = sized(J(tbs=200, bg2=1, qm=2, harq=1, harq_first=1, harq_pid=pid, rv=rv, report=1,
+                      queue=pid), 0.5)
+        harq_decode(vs, small, job, channel_llrs(vs, job, 2.0, 700 + pid)[0], store)
+
+    # pid 5, saturated input repeated about six times, then combined again
+    sat = J(tbs=200, qm=2, g=4000, harq=1, harq_first=1, harq_pid=5, report=1, queue=5)
+    payload = vs.payload(sat, vs.rng(800))
+    for salt, job in enumerate((sat, dataclasses.replace(sat, harq_first=0, rv=1))):
+        rng = vs.rng(801 + salt)
+        result = harq_decode(vs, small, job, saturated_llrs(job, payload, vs, rng, 0.0), store)
+        stored = store.read(5, 0, result.seg.ncb)
+        if not (np.abs(stored) == 127).all():
+            raise AssertionError("saturated soft buffer has values below 127")
+
+    # pid 6 limited buffer, pid 7 maximum filler, pid 8 lifting size 2
+    for pid, base, rv, snr in (
+            (6, J(tbs=600, qm=2, lbrm=1, tbs_lbrm=1200), 3, 1.0),
+            (7, J(tbs=104, bg2=1, qm=2), 2, 0.0),
+            (8, J(tbs=24, qm=2), 1, 0.0)):
+        first = sized(dataclasses.replace(base, harq=1, harq_first=1, harq_pid=pid, report=1, queue=pid),
+                      0.6)
+        llr, payload = channel_llrs(vs, first, snr, 900 + pid)
+        harq_decode(vs, small, first, llr, store)
+        second = dataclasses.replace(first, harq_first=0, rv=rv)
+        harq_decode(vs, small, second, channel_llrs(vs, second, snr, 950 + pid, payload)[0], store)
+
+    # pid 10 and 11, a pair on one process and a first transmission on another, Zc 32
+    first = sized(J(tbs=640, qm=2, harq=1, harq_first=1, harq_pid=10, report=1), 0.5)
+    llr, payload = channel_llrs(vs, first, 1.0, 1010)
+    harq_decode(vs, small, first, llr, store)
+    second = dataclasses.replace(first, harq_first=0, rv=2)
+    harq_decode(vs, small, second, channel_llrs(vs, second, 1.0, 1011, payload)[0], store)
+    other = sized(J(tbs=600, qm=4, harq=1, harq_first=1, harq_pid=11, report=1), 0.5)
+    harq_decode(vs, small, other, channel_llrs(vs, other, 3.0, 1012)[0], store)
+
+    # pid 40, three blocks on 384 lanes, rv 0 then rv 2
+    multi = sized(J(tbs=9000, bg2=1, qm=4, harq=1, harq_first=1, harq_pid=40, report=1, queue=2), 0.8)
+    llr, payload = channel_llrs(vs, multi, 2.0, 1040)
+    harq_decode(vs, large, multi, llr, store)
+    again = dataclasses.replace(multi, harq_first=0, rv=2)
+    harq_decode(vs, large, again, channel_llrs(vs, again, 2.0, 1041, payload)[0], store)
+
+
+def build_encode(vs):
+    J = jobmodel.Job
+    small, large, loop = "encode_cases.vec", "encode_large.vec", "encode_loop.vec"
+
+    # every rv with maximum filler, every qm with G not a multiple of 8, layers, limited buffer
+    jobs = []
+    for rv in range(4):
+        jobs.append(sized(J(tbs=104, bg2=1, qm=2, rv=rv), 0.4))
+        jobs.append(sized(J(tbs=640, qm=4, rv=rv), 0.6))
+        jobs.append(sized(J(tbs=600, qm=2, lbrm=1, tbs_lbrm=1200, rv=rv), 0.45))
+    for qm, g in ((1, 1001), (2, 1234), (4, 1500), (6, 1002), (8, 1992)):
+        jobs.append(J(tbs=200, bg2=1, qm=qm, rv=qm % 4, g=g))
+    jobs.append(sized(J(tbs=480, qm=2, layers=3, rv=1), 0.5))
+    jobs.append(J(tbs=200, bg2=1, qm=2, lbrm=1, tbs_lbrm=420, rv=3, g=722))
+    jobs.append(J(tbs=24, qm=2, g=134))
+    jobs.append(J(tbs=24, qm=1, g=1001, rv=2))
+    for salt, job in enumerate(jobs):
+        vs.encode(small, job, 300 + salt)
+
+    # 384 lanes: the largest CRC16 and smallest CRC24A sizes, the throughput block, several blocks
+    for salt, job in enumerate([
+            sized(J(tbs=3824, qm=2), 0.5),
+            sized(J(tbs=3840, qm=4, rv=1), 0.6),
+            sized(J(tbs=8424, qm=2), 1 / 3),
+            sized(J(tbs=15976, qm=6, rv=2), 0.85),
+            sized(J(tbs=6000, bg2=1, qm=4, rv=3), 0.6),
+            sized(J(tbs=24000, qm=8, layers=2, rv=1), 0.9)]):
+        vs.encode(large, job, 400 + salt)
+
+    # each encode job followed by the decode of its coded bits as saturated llrs
+    for salt, job in enumerate([sized(J(tbs=200, bg2=1, qm=2), 0.5), sized(J(tbs=640, qm=4, rv=2), 0.3),
+                                sized(J(tbs=104, bg2=1, qm=6, rv=3), 0.4), J(tbs=24, qm=1, g=301, rv=1)]):
+        payload = vs.payload(job, vs.rng(500 + salt))
+        vs.encode(loop, job, 0, payload=payload)
+        bits = jobmodel.encode_job(job, payload)[2]
+        decode = dataclasses.replace(job, scale=0x800, report=1)
+        result = vs.decode(loop, decode, np.where(bits == 0, 127, -127).astype(np.int8).tobytes())
+        if result.payload != payload or not result.tb_crc_ok or not all(b.crc_ok for b in result.blocks):
+            raise AssertionError(f"saturated decode of {job} does not return the payload")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dv.model.gen")
     parser.add_argument("--set", choices=sorted(BASE_SEED), required=True)
@@ -395,7 +532,7 @@ def main(argv=None):
     vs = VectorSet(args.out, command, seed, jobmodel.Registers())
     code.layer_order(1)
     code.layer_order(2)
-    {"cases": build_cases, "bulk": build_bulk}[args.set](vs)
+    {"cases": build_cases, "bulk": build_bulk, "harq": build_harq, "encode": build_encode}[args.set](vs)
     vs.write()
 
 

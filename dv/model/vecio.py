@@ -23,7 +23,7 @@ def defaults_line(regs):
             f"offset_bg2={regs.offset_bg2} retry_offset_bg2={regs.retry_offset_bg2}")
 
 
-def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl):
+def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl, harq=None):
     lines = ["job " + " ".join(f"{name}={int(getattr(job, name))}" for name in JOB_FIELDS)]
     lines += hex_lines("llr", in_bytes)
     if job.csi:
@@ -32,6 +32,9 @@ def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl):
     if job.report:
         words = [f"{w:08x}" for w in reports]
         lines += ["exp_report " + " ".join(words[i:i + 16]) for i in range(0, len(words), 16)]
+    # soft buffer after the job, Ncb bytes per block in block order
+    if harq is not None:
+        lines += hex_lines("exp_harq", harq)
     lines.append("exp_cpl " + " ".join(f"{k}={int(v)}" for k, v in cpl.items()))
     lines.append("end")
     return lines
