@@ -24,7 +24,9 @@ module uln_enc_steps
 
   localparam int unsigned MOD_STEPS = 8;
   localparam int unsigned STAGES = MOD_STEPS + 3;
-  localparam int unsigned DIV_W = 9;
+  localparam int unsigned RAW_W = 9;
+  localparam int unsigned DIV_W = RAW_W;
+  localparam int unsigned LOW_W = 7;
   localparam int unsigned STEP_W = $clog2(BG1_ENC_STEPS);
   localparam int unsigned BG2_STEP_W = $clog2(BG2_ENC_STEPS);
   localparam int unsigned BG2_EDGE_INDEX_W = $clog2(uln_code_rom_pkg::BG2_EDGES);
@@ -43,9 +45,9 @@ module uln_enc_steps
     logic [COL_W-1:0] dest;
     logic [EDGE_W-1:0] edge_id;
     logic [COL_W-1:0] col;
-    logic [8:0] raw;
+    logic [RAW_W-1:0] raw;
     logic [DIV_W-1:0] rest;
-    logic [6:0] low;
+    logic [LOW_W-1:0] low;
   } token_t;
 
   function automatic logic [EDGE_W-1:0] step_edge(input logic bg2_in,
@@ -71,8 +73,8 @@ module uln_enc_steps
     return bg2_in ? BG2_EDGE_COL[BG2_EDGE_INDEX_W'(edge_in)] : BG1_EDGE_COL[edge_in];
   endfunction
 
-  function automatic logic [8:0] edge_shift(input logic bg2_in, input logic [EDGE_W-1:0] edge_in,
-                                            input logic [SET_W-1:0] set_in);
+  function automatic logic [RAW_W-1:0] edge_shift(
+      input logic bg2_in, input logic [EDGE_W-1:0] edge_in, input logic [SET_W-1:0] set_in);
     return bg2_in ? BG2_EDGE_SHIFT[BG2_EDGE_INDEX_W'(edge_in)][set_in] :
         BG1_EDGE_SHIFT[edge_in][set_in];
   endfunction
@@ -153,7 +155,7 @@ module uln_enc_steps
   always_ff @(posedge clk) begin
     stage[2] <= stage[1];
     stage[2].rest <= DIV_W'(stage[1].raw >> zc_j);
-    stage[2].low <= 7'(stage[1].raw & ((9'd1 << zc_j) - 1'b1));
+    stage[2].low <= LOW_W'(stage[1].raw & ((RAW_W'(1) << zc_j) - 1'b1));
   end
 
   // modulo a by restoring subtraction, one multiple of a per stage
