@@ -20,6 +20,9 @@ OUT_REGION = 32 * 1024
 ST_OK = 0x00
 ST_DESC_ERROR = 0x10
 
+# when a case runs: among the others, alone for throughput, or around a reset
+NORMAL, PERF, RESET_VICTIM, AFTER_RESET = range(4)
+
 
 @dataclasses.dataclass
 class Case:
@@ -36,7 +39,7 @@ class Case:
     err_read: int = 0
     err_write: int = 0
     end_status: int = ST_OK
-    perf: int = 0
+    phase: int = 0
     in_offset: int = -1
     out_offset: int = -1
 
@@ -64,9 +67,12 @@ CASES = [
     Case("after_read_error", bg=1, tbs=4000, g=5000, qm=2, rv=2),
     Case("coded_write_error", bg=2, tbs=3000, g=9000, qm=6, err_write=1),
     Case("after_write_error", bg=1, tbs=800, g=2001, qm=1, rv=1),
-    Case("bg1_z384_rate_third", bg=1, tbs=25000, g=3 * 25344, qm=2, rv=0, perf=1,
+    Case("bg1_z384_rate_third", bg=1, tbs=25000, g=3 * 25344, qm=2, rv=0, phase=PERF,
          in_offset=0, out_offset=0),
-    Case("bg1_z384_rate_third_qm8", bg=1, tbs=25000, g=3 * 25344, qm=8, rv=0),
+    Case("reset_victim", bg=1, tbs=20000, g=40000, qm=4, rv=2, phase=RESET_VICTIM),
+    Case("first_job_after_reset", bg=2, tbs=3000, g=6000, qm=2, rv=1, phase=AFTER_RESET),
+    Case("bg1_z384_rate_third_qm8", bg=1, tbs=25000, g=3 * 25344, qm=8, rv=0, phase=PERF,
+         in_offset=0, out_offset=0),
 ]
 
 
@@ -120,7 +126,7 @@ def main():
             f"{case.tbs_lbrm} {case.tbs} {case.g} {index * REGION + in_offset} "
             f"{index * REGION + OUT_REGION + out_offset} {len(payload_bytes)} {len(expect_bytes)} "
             f"{len(coded)} {case.kill_cycle} {case.err_read} {case.err_write} {case.end_status} "
-            f"{seg.c} {0 if refused else seg.c} {case.perf}")
+            f"{seg.c} {0 if refused else seg.c} {case.phase}")
         payload_bytes.extend(payload)
         expect_bytes.extend(coded)
         if refused:

@@ -9,6 +9,11 @@ module tb_encpath;
   localparam int unsigned EXPECT_MAX = 1 << 17;
   localparam int unsigned MAX_CASES = 64;
   localparam longint unsigned TIMEOUT = 2_000_000;
+  localparam int RESET_AFTER = 700;
+  localparam int PHASE_NORMAL = 0;
+  localparam int PHASE_PERF = 1;
+  localparam int PHASE_RESET_VICTIM = 2;
+  localparam int PHASE_AFTER_RESET = 3;
 
   typedef struct {
     string name;
@@ -31,7 +36,7 @@ module tb_encpath;
     int end_status;
     int blocks;
     int block_lines;
-    int perf;
+    int phase;
     uln_blk_params_t params[$];
   } case_t;
 
@@ -266,7 +271,7 @@ module tb_encpath;
           cases[j].end_status,
           cases[j].blocks,
           cases[j].block_lines,
-          cases[j].perf
+          cases[j].phase
       );
       if (code != 23 || tag != "job" || index != j) $fatal(1, "bad job line %0d", j);
       for (int r = 0; r < cases[j].block_lines; r++) begin
@@ -354,14 +359,15 @@ module tb_encpath;
   assign kill = kill_req | error_seen;
 
   // segmentation stand-in: block tokens until the slot is killed, then the job end
-  task automatic run_job(input int j);
+  task automatic run_job(input int j, input bit immediate);
     int slot;
     slot = -1;
-    while (slot < 0) begin
-      @(posedge clk);
+    forever begin
       for (int s = 0; s < int'(MAX_JOB_SLOTS); s++) begin
         if (slot < 0 && slot_free[s]) slot = s;
       end
+      if (slot >= 0) break;
+      @(posedge clk);
     end
     slot_free[slot] = 1'b0;
     job_of_slot[slot] = j;
@@ -393,23 +399,26 @@ module tb_encpath;
     end
     foreach (cases[j].params[r]) begin
       if (kill[slot]) break;
-      repeat ($urandom_range(12)) @(negedge clk);
-      send_token(TOK_BLOCK, slot, cases[j].params[r], ST_OK);
+      if (!(immediate && r == 0)) begin
+        repeat ($urandom_range(12)) @(negedge clk);
+      end
+      send_token(TOK_BLOCK, slot, cases[j].params[r], ST_OK, immediate && r == 0);
     end
     begin
       uln_blk_params_t last;
       last = '0;
       last.blocks = BLOCK_W'(cases[j].blocks);
       repeat ($urandom_range(4)) @(negedge clk);
-      send_token(TOK_JOB_END, slot, last, 8'(cases[j].end_status));
+      send_token(TOK_JOB_END, slot, last, 8'(cases[j].end_status), 1'b0);
     end
   endtask
 
   // tokens change on the falling edge, and ready is a register, so the value seen there holds
   // through the next rising edge
   task automatic send_token(input uln_tok_kind_e kind, input int slot,
-                            input uln_blk_params_t params, input logic [7:0] end_status);
-    @(negedge clk);
+                            input uln_blk_params_t params, input logic [7:0] end_status,
+                            input bit now);
+    if (!now) @(negedge clk);
     blk.valid = 1'b1;
     blk.kind = kind;
     blk.slot = SLOT_W'(slot);
@@ -514,9 +523,21 @@ module tb_encpath;
     end
   end
 
+  task automatic report_throughput(input int j);
+    $display(
+        "throughput %s: %0d coded bits in %0d cycles from first token to result, %.1f bits per cycle",
+        cases[j].name, cases[j].g, job_end_cycle[j] - job_start[j],
+        real'(cases[j].g) / real'(job_end_cycle[j] - job_start[j]));
+    $display(
+        "throughput %s: %0d write beats in %0d cycles, %.1f bits per cycle, one beat per %.1f cycles",
+        cases[j].name, beats_seen[j], last_beat[j] - first_beat[j] + 1,
+        real'(cases[j].g) / real'(last_beat[j] - first_beat[j] + 1),
+        real'(last_beat[j] - first_beat[j] + 1) / real'(beats_seen[j]));
+  endtask
+
   initial begin
     string dir;
-    int perf_job;
+    int expected;
     if (!$value$plusargs("cases=%s", dir)) $fatal(1, "+cases=<dir> is required");
     read_cases(dir);
     $readmemh({dir, "/encpath_payload.hex"}, payload_mem);
@@ -534,45 +555,66 @@ module tb_encpath;
     blk.llr_offset = '0;
     blk.csi_offset = '0;
     blk.end_status = '0;
-    perf_job = -1;
     for (int j = 0; j < num_cases; j++) begin
       load_job(j);
-      if (cases[j].perf != 0) perf_job = j;
     end
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    // every case back to back on random memory latency and backpressure
+    // every ordinary case back to back on random memory latency and backpressure
+    expected = 0;
     for (int j = 0; j < num_cases; j++) begin
-      if (cases[j].perf == 0) run_job(j);
+      if (cases[j].phase == PHASE_NORMAL) begin
+        run_job(j, 1'b0);
+        expected++;
+      end
     end
-    while (finished < num_cases - (perf_job >= 0 ? 1 : 0)) @(posedge clk);
+    while (finished < expected) @(posedge clk);
 
-    // throughput case alone, memory always ready
-    if (perf_job >= 0) begin
-      u_mem.ar_ready_pct = 100;
-      u_mem.aw_ready_pct = 100;
-      u_mem.w_ready_pct  = 100;
-      u_mem.r_busy_pct   = 0;
-      u_mem.b_busy_pct   = 0;
-      repeat (20) @(posedge clk);
-      run_job(perf_job);
-      while (!job_done[perf_job]) @(posedge clk);
-      $display(
-          "throughput %s: %0d coded bits in %0d cycles from first token to result, %.1f bits per cycle",
-          cases[perf_job].name, cases[perf_job].g, job_end_cycle[perf_job] - job_start[perf_job],
-          real'(cases[perf_job].g) / real'(job_end_cycle[perf_job] - job_start[perf_job]));
-      $display(
-          "throughput %s: %0d write beats from cycle %0d to %0d, %.1f bits per cycle, one beat per %.1f cycles",
-          cases[perf_job].name, beats_seen[perf_job], first_beat[perf_job] - job_start[perf_job],
-          last_beat[perf_job] - job_start[perf_job],
-          real'(cases[perf_job].g) / real'(last_beat[perf_job] - first_beat[perf_job] + 1),
-          real'(last_beat[perf_job] - first_beat[perf_job] + 1) / real'(beats_seen[perf_job]));
+    // throughput cases, each alone, memory always ready
+    u_mem.ar_ready_pct = 100;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.r_busy_pct   = 0;
+    u_mem.b_busy_pct   = 0;
+    for (int j = 0; j < num_cases; j++) begin
+      if (cases[j].phase == PHASE_PERF) begin
+        repeat (20) @(posedge clk);
+        run_job(j, 1'b0);
+        expected++;
+        while (!job_done[j]) @(posedge clk);
+        report_throughput(j);
+      end
     end
 
+    // reset in mid-traffic, then the next job's first token in the first cycle after it
+    for (int j = 0; j < num_cases; j++) begin
+      if (cases[j].phase == PHASE_RESET_VICTIM) begin
+        run_job(j, 1'b0);
+        repeat (RESET_AFTER) @(posedge clk);
+        if (job_done[j]) fail($sformatf("%s finished before the reset", cases[j].name));
+        $display("reset   %-28s after %0d write beats", cases[j].name, beats_seen[j]);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (10) @(negedge clk);
+        for (int s = 0; s < int'(MAX_JOB_SLOTS); s++) begin
+          slot_free[s] = 1'b1;
+        end
+        kill_req = '0;
+        rst_n = 1'b1;
+        for (int k = 0; k < num_cases; k++) begin
+          if (cases[k].phase == PHASE_AFTER_RESET) begin
+            run_job(k, 1'b1);
+            expected++;
+          end
+        end
+      end
+    end
+    while (finished < expected) @(posedge clk);
     repeat (50) @(posedge clk);
     if (load_errors != 0) fail($sformatf("%0d encoder load errors", load_errors));
+    if (finished != expected) fail($sformatf("%0d results for %0d jobs", finished, expected));
     if (u_mem.address_faults != 0) fail("access outside the memory window");
     $display(
         "%0d job-end payload flushes, kill paths: %0d blocks skipped before encoding, %0d after, %0d write groups dropped",
