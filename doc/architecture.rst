@@ -39,6 +39,9 @@ Units
    * - Concatenator
      - ``uln_cb_concat``, ``uln_crc``
      - payload packing at any alignment, TB CRC check, report words, job result
+   * - Encode path
+     - ``uln_enc_path``, ``uln_tb_segment``, ``uln_enc_core``, ``uln_rm_setup``, ``uln_rm_select``, ``uln_rm_interleave``, ``uln_enc_pack``
+     - payload read with TB CRC, segmentation with CB CRC and filler, QC encoding, bit selection, interleaving and coded-bit writes
 
 The code table ``uln_code_rom_pkg`` is the only generated RTL. Its generator
 reads base graphs, lifting-size sets and shift coefficients from py3gpp and
@@ -142,6 +145,67 @@ lost, and the first write of a column in a block starts from zero.
 A run that crosses a column boundary, the filler start or Ncb costs one
 cycle more. These figures come from the input-path unit test
 (``make run-rr_unit``).
+
+Encode path
+-----------
+
+Encode jobs leave the segmentation unit on a token stream of their own and
+pass through one in-order pipeline. The payload read of a job is issued when
+its first block token arrives. The payload beats pass the TB CRC, half a beat
+per cycle, and the CRC bytes are placed after the last payload byte, so a
+two-beat window holds the B bits of the TB stream.
+
+The segmenter cuts each block from the window in 64-bit chunks: the block's
+share of the TB stream (K' - 24 bits, or B when C is 1), then the CB CRC, then
+zero filler up to K. The CB CRC runs over the same chunks shifted so that the
+block's last payload bit ends a chunk. Leading zeros leave a zero CRC register
+unchanged, so the result is exact, and the chunk that holds the CRC waits
+about eight cycles for it. Chunks are cut into pieces of at most Zc bits and
+assembled into Zc-bit columns, which go to the encoder core one per cycle at
+most.
+
+While a block is encoded, ``uln_rm_setup`` prepares its selection with one
+sequential divider: E_r / Qm symbols per stream, the length of the circular
+buffer without filler, and the start column and lane of each stream. The
+selection keeps one cursor per stream and works in windows of 64 symbols. For
+each stream in turn it reads one codeword column per cycle and takes the bits
+up to the end of the column, the filler start or Ncb, whichever comes first.
+The interleaver then forms the window's Qm runs into symbols, and the packer
+appends the window's bits to the job's stream at any bit offset, so blocks
+follow each other without padding. The writer requests four beats at a time,
+and only once all four are queued, so an issued request is never short of
+data when its job is killed.
+
+A killed job issues no further reads. Its remaining block tokens are dropped
+before segmentation, its payload beats are discarded at its job-end token,
+coded blocks already in the core are released unread, and write groups not
+yet requested are dropped. After an error response on the payload read the
+job's write groups are dropped in the same way. The job result waits for the
+done pulse of every write the job issued.
+
+The selection looks at ``cw_valid`` again in the second cycle after a
+``cw_release``, so the core must by then present the next coded block or
+hold ``cw_valid`` low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, C = 3, E_r = 25,344, memory always ready)
+     - Coded bits per cycle
+   * - Qm 2, while write beats flow
+     - 56.9 (one beat per 9.0 cycles)
+   * - Qm 2, first token to job result
+     - 35.2 to 35.7
+   * - Qm 8, while write beats flow
+     - 56.0 (one beat per 9.1 cycles)
+   * - Qm 8, first token to job result
+     - 35.1 to 36.6
+   * - requirement, sustained
+     - 32
+
+These figures come from the encode-path unit test with ``uln_enc_core``
+(``make run-encpath_unit``). A block with a small Zc takes one cycle per
+piece of at most Zc bits on both sides of the core, so its rate is far lower.
 
 Decoder core
 ------------
