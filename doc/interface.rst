@@ -445,6 +445,20 @@ Memory layouts of a decode job:
   Ncb bytes from offset r S, where S is Ncb rounded up to a multiple of 64,
   byte i holding circular-buffer position i.
 
+Memory layouts of an encode job:
+
+* Payload: A / 8 bytes at IN_ADDR, laid out as for a decode job.
+* Coded bits: ceil(G / 8) bytes at OUT_ADDR, coded bit i in byte
+  floor(i / 8), bit 7 - (i mod 8). The E_r bits of block r follow those of
+  the earlier blocks without padding, and the unused low bits of the last
+  byte are written as zero. No byte outside the buffer is written.
+
+Within a block, coded bit k Qm + j is the codeword bit at the position
+that LLR k Qm + j of a decode job with the same parameters maps to (see
+de-interleaving and de-selection in the numerics chapter). A finished
+encode job completes with status OK, BLOCKS equal to C and the decode
+fields of the record zero.
+
 Report word:
 
 .. list-table::
