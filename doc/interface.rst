@@ -594,27 +594,51 @@ can still be aborted (the ring holds at most 65,535 entries).
 HARQ ownership
 --------------
 
-A decode job with HARQ set holds its HARQ process from dispatch until every
-HARQ write it was to issue has its response. A job whose process is held is
-not dispatched, and it holds back only its own queue.
+A HARQ job is a decode job with HARQ set in a build that has the combiner. It
+holds its HARQ process from dispatch until its completion record is issued.
+The record is issued only after every data and HARQ write of the job has its
+response, so the process is held until every HARQ write the job was to issue
+has its response.
 
-A HARQ job that ends without a successful response to every HARQ write it
-was to issue (aborted, killed by a bus error, or stopped before its first
-write) enters its process in the invalid-process table, and its completion
-sets HARQ_INVALID. This holds for a first transmission too, since the
-buffer may still hold an older transport block. An entry leaves the table
-when software writes the process number to HARQ_INV_CLEAR, or when a first
-transmission on that process completes with every HARQ write successful.
-A first transmission does not clear the entry at dispatch, so a half-written
-buffer never becomes readable.
+A job whose process is held is copied into a slot but not dispatched. While it
+waits, its ring takes no part in fetch arbitration, and descriptors of that
+ring already being fetched wait behind it in ring order. Jobs of other rings
+are dispatched past it. The job holding the process has always been
+dispatched already, so waiting jobs can never keep it from completing. Two
+waiting jobs on one process are dispatched one at a time in the order they
+were copied into slots.
 
-A combining job (HARQ set, HARQ_FIRST clear) whose process is in the table
-completes with status HARQ invalid before dispatch and transfers no data. A
-first transmission on such a process is dispatched normally.
+The invalid-process table has 8 entries. A HARQ job whose completion status is
+aborted or bus error enters its process, whether the kill came before or after
+its first HARQ write and whether or not it is a first transmission, because
+the buffer may still hold an older transport block. This includes a job
+aborted before it was fetched and a job killed while waiting for its process.
+The record of such a job, and of a job completing as HARQ invalid, has
+HARQ_INVALID set. A process already in the table is not entered twice. An
+entry leaves the table when software writes its process number to
+HARQ_INV_CLEAR, or when a first transmission (HARQ_FIRST set) on that process
+completes with status OK or TB CRC failed. A first transmission does not clear
+the entry at dispatch, so a half-written buffer never becomes readable. A HARQ
+job completing with descriptor error or unsupported status changes nothing.
 
-When an entry is needed and the table is full, the job's completion waits,
-GLOBAL_ERROR bit 1 and IRQ_STATUS.HARQ_INV_FULL are set, and the completion
-is written once software has cleared an entry.
+When a combining job (HARQ set, HARQ_FIRST clear) is next to be dispatched
+from its ring and its process is not held, the table is checked. If the
+process is in the table the job completes with status HARQ invalid, transfers
+no data and is never dispatched. This check comes before the descriptor checks
+under Validation, so BLOCKS in its record is 0. A first transmission on such a
+process is dispatched normally.
+
+When an entry is needed and the table is full, that job's completion waits
+while other completions go ahead, and its record is issued once software has
+cleared an entry. GLOBAL_ERROR bit 1 and IRQ_STATUS.HARQ_INV_FULL are set in
+every cycle in which such a completion waits, so writing 1 clears them only
+after the waiting record has been issued. A kill on a process that already has
+an entry never waits.
+
+Entries keep their HARQ_INV_ENTRY position. A cleared position reads 0, and
+the lowest free position takes the next entry. A register clear and a new
+entry for the same process that meet in one cycle leave the entry in the
+table. All of this state returns to empty on reset.
 
 Quiesce
 -------

@@ -101,6 +101,7 @@
 #define ULN_HARQ_INV_FULL           (1u << 8)
 #define ULN_HARQ_INV_ENTRIES        8u
 #define ULN_ENTRY_VALID             (1u << 31)
+#define ULN_HARQ_INV_PID_MASK       0xFFFFu
 #define ULN_PENDING_ABORTS          4u
 #define ULN_PENDING_QUEUE_SHIFT     0
 #define ULN_PENDING_SEQ_SHIFT       16

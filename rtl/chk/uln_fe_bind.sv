@@ -51,5 +51,13 @@ bind uln_job_fe uln_fe_chk #(
     .done_slot(done.slot),
     .kill(kill),
     .slot_busy(slot_busy),
-    .abort_busy(abort_busy)
+    .abort_busy(abort_busy),
+    .slot_held(u_job_table.held),
+    .slot_dispatched(u_job_table.dispatched),
+    .slot_committed(u_job_table.committed),
+    .slot_harq(slot_harq),
+    .slot_pid(u_harq_lock.slot_pid),
+    .harq_owner(u_harq_lock.owner),
+    .harq_entry_valid(harq_entry_valid),
+    .harq_entry_pid(harq_entry_pid)
 );

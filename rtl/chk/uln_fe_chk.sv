@@ -61,7 +61,17 @@ module uln_fe_chk
     input logic [SLOT_W-1:0] done_slot,
     input logic [MAX_JOB_SLOTS-1:0] kill,
     input logic [MAX_JOB_SLOTS-1:0] slot_busy,
-    input logic abort_busy
+    input logic abort_busy,
+
+    // HARQ lock
+    input logic [MAX_JOB_SLOTS-1:0] slot_held,
+    input logic [MAX_JOB_SLOTS-1:0] slot_dispatched,
+    input logic [MAX_JOB_SLOTS-1:0] slot_committed,
+    input logic [MAX_JOB_SLOTS-1:0] slot_harq,
+    input logic [HARQ_PID_W-1:0] slot_pid[MAX_JOB_SLOTS],
+    input logic [MAX_JOB_SLOTS-1:0] harq_owner,
+    input logic [HARQ_INVALID_ENTRIES-1:0] harq_entry_valid,
+    input logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES]
 );
 
   localparam logic [AXIL_ADDR_W-1:0] ABORT_OFFSET = 16'h0030;
@@ -267,6 +277,36 @@ module uln_fe_chk
       cpl_issue && job_open[cpl_req_slot] |-> job_done[cpl_req_slot]);
   a_record_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_issue |-> !slot_busy[cpl_req_slot]);
+
+  // HARQ process ownership: a dispatched HARQ job owns its process until its commit, a process has
+  // one owner at most, and the invalid-process table holds each process once
+  logic [MAX_JOB_SLOTS-1:0] harq_active;
+
+  assign harq_active = slot_held & slot_dispatched & ~slot_committed & slot_harq;
+
+  for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_harq_slot
+    a_harq_owner_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        harq_owner[s] |-> slot_held[s] && slot_dispatched[s] && slot_harq[s]);
+    a_harq_owner_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) harq_active[s] |-> harq_owner[s]);
+    for (genvar t = s + 1; t < MAX_JOB_SLOTS; t++) begin : g_pair
+      a_harq_one_job :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(harq_active[s] && harq_active[t] && slot_pid[s] == slot_pid[t]));
+      a_harq_one_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(harq_owner[s] && harq_owner[t] && slot_pid[s] == slot_pid[t]));
+    end
+  end
+
+  for (genvar e = 0; e < HARQ_INVALID_ENTRIES; e++) begin : g_harq_entry
+    for (genvar f = e + 1; f < HARQ_INVALID_ENTRIES; f++) begin : g_pair
+      a_harq_entry_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(harq_entry_valid[e] && harq_entry_valid[f] && harq_entry_pid[e] == harq_entry_pid[f]));
+    end
+  end
 
   // kill holds until the slot is freed by its record's response
   for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_slot

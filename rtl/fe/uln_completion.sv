@@ -25,6 +25,9 @@ module uln_completion
     input logic [MAX_JOB_SLOTS-1:0] slot_bus_killed,
     input logic [MAX_JOB_SLOTS-1:0] slot_has_result,
     input uln_job_result_t slot_result[MAX_JOB_SLOTS],
+    input logic [MAX_JOB_SLOTS-1:0] slot_harq = '0,
+    input logic [MAX_JOB_SLOTS-1:0] slot_rejected = '0,
+    input logic [MAX_JOB_SLOTS-1:0] commit_hold = '0,
     input logic fetch_start,
     input logic [SLOT_W-1:0] fetch_start_slot,
     output logic commit_valid,
@@ -79,7 +82,7 @@ module uln_completion
     if (!rst_n) begin
       eligible <= '0;
     end else begin
-      eligible <= cpl_candidate & ~slot_busy & SLOT_MASK;
+      eligible <= cpl_candidate & ~slot_busy & ~commit_hold & SLOT_MASK;
     end
   end
 
@@ -112,7 +115,7 @@ module uln_completion
 
   assign halt_now = halted || (cpl_wr.done_valid && cpl_wr.done_error);
   assign can_issue = cpl_enable && !ring_full && !halt_now && outstanding_ready;
-  assign build = (cpl_state == CP_BUILD) && can_issue && !hold;
+  assign build = (cpl_state == CP_BUILD) && can_issue && !hold && !commit_hold[pick_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,7 +138,7 @@ module uln_completion
             cpl_wr.dat_valid <= 1'b1;
             last_slot <= pick_slot;
             issue_ptr <= issue_next;
-          end else if (!can_issue) begin
+          end else if (!can_issue || commit_hold[pick_slot]) begin
             cpl_state <= CP_PICK;
           end
         end
@@ -180,6 +183,10 @@ module uln_completion
     end
     if (killed) begin
       record.status = slot_bus_killed[pick_slot] ? ST_BUS_ERROR : ST_ABORTED;
+      record.harq_invalid = slot_harq[pick_slot];
+    end else if (slot_rejected[pick_slot]) begin
+      record.status = ST_HARQ_INVALID;
+      record.harq_invalid = 1'b1;
     end else begin
       record.status = result.status;
       record.blocks_failed = result.blocks_failed;

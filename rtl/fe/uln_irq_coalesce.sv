@@ -5,6 +5,8 @@ module uln_irq_coalesce (
     input logic record_written,
     input logic error_level,
     input logic completion_clear,
+    input logic harq_full_event = 1'b0,
+    input logic harq_full_clear = 1'b0,
     input logic [15:0] coal_count,
     input logic [31:0] coal_timer,
     input logic [2:0] irq_enable,
@@ -16,6 +18,7 @@ module uln_irq_coalesce (
 
   logic completion;
   logic error_seen;
+  logic harq_full;
   logic timer_run;
   logic [31:0] timer;
   logic count_hit;
@@ -55,19 +58,24 @@ module uln_irq_coalesce (
     end
   end
 
-  // error level and line
+  // error level, full invalid-process table and line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       error_seen <= 1'b0;
+      harq_full <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       error_seen <= error_level;
+      if (harq_full_event) begin
+        harq_full <= 1'b1;
+      end else if (harq_full_clear) begin
+        harq_full <= 1'b0;
+      end
       irq_q <= |(irq_status & irq_enable);
     end
   end
 
-  // HARQ_INV_FULL stays clear until the invalid-process table is built
-  assign irq_status = {1'b0, error_seen, completion};
+  assign irq_status = {harq_full, error_seen, completion};
   assign irq = rst_n && irq_q;
 
 endmodule

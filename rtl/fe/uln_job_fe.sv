@@ -121,6 +121,27 @@ module uln_job_fe
   logic free_valid;
   logic [SLOT_W-1:0] free_slot_done;
 
+  // HARQ lock and invalid-process table
+  logic [MAX_JOB_SLOTS-1:0] slot_harq;
+  logic [MAX_JOB_SLOTS-1:0] slot_rejected;
+  logic [MAX_JOB_SLOTS-1:0] slot_ready;
+  logic take_valid;
+  logic [SLOT_W-1:0] take_slot;
+  logic [MAX_JOB_SLOTS-1:0] dispatch_allow;
+  logic [MAX_JOB_SLOTS-1:0] dispatch_reject;
+  logic [MAX_JOB_SLOTS-1:0] commit_hold;
+  logic [NUM_QUEUES-1:0] queue_blocked;
+  logic harq_clear_valid;
+  logic [HARQ_PID_W-1:0] harq_clear_pid;
+  logic harq_full_error_clear;
+  logic irq_harq_full_clear;
+  logic [HARQ_INVALID_ENTRIES-1:0] harq_entry_valid;
+  logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES];
+  logic [3:0] harq_entry_count;
+  logic harq_table_full;
+  logic harq_full_event;
+  logic harq_full_error;
+
   // interrupt
   logic [2:0] irq_enable;
   logic [15:0] coal_count;
@@ -204,6 +225,15 @@ module uln_job_fe
       .pending_valid(pending_valid),
       .pending_queue(pending_queue),
       .pending_seq(pending_seq),
+      .harq_clear_valid(harq_clear_valid),
+      .harq_clear_pid(harq_clear_pid),
+      .harq_full_error_clear(harq_full_error_clear),
+      .irq_harq_full_clear(irq_harq_full_clear),
+      .harq_entry_valid(harq_entry_valid),
+      .harq_entry_pid(harq_entry_pid),
+      .harq_entry_count(harq_entry_count),
+      .harq_table_full(harq_table_full),
+      .harq_full_error(harq_full_error),
       .slots_empty(slots_empty),
       .axi_idle(axi_idle)
   );
@@ -230,6 +260,7 @@ module uln_job_fe
       .ring_enable(ring_enable),
       .ring_enable_rise(ring_enable_rise),
       .fetch_error_clear(fetch_error_clear),
+      .queue_hold(queue_blocked),
       .ring_cons(ring_cons),
       .ring_seq(ring_seq),
       .fetch_error(fetch_error),
@@ -287,6 +318,12 @@ module uln_job_fe
       .slot_bus_error(slot_bus_error),
       .slot_job(slot_job),
       .kill(kill),
+      .dispatch_allow(dispatch_allow),
+      .dispatch_reject(dispatch_reject),
+      .take_valid(take_valid),
+      .take_slot(take_slot),
+      .slot_rejected(slot_rejected),
+      .queue_blocked(queue_blocked),
       .cpl_candidate(cpl_candidate),
       .slot_killed(slot_killed),
       .slot_bus_killed(slot_bus_killed),
@@ -319,6 +356,9 @@ module uln_job_fe
       .slot_bus_killed(slot_bus_killed),
       .slot_has_result(slot_has_result),
       .slot_result(slot_result),
+      .slot_harq(slot_harq),
+      .slot_rejected(slot_rejected),
+      .commit_hold(commit_hold),
       .fetch_start(fetch_start),
       .fetch_start_slot(fetch_start_slot),
       .commit_valid(commit_valid),
@@ -328,12 +368,50 @@ module uln_job_fe
       .cpl_wr(cpl_wr)
   );
 
+  assign slot_ready = cpl_candidate & ~slot_busy;
+
+  uln_harq_lock #(
+      .JOB_SLOTS(JOB_SLOTS),
+      .HARQ_EN  (HARQ_EN),
+      .ENTRIES  (HARQ_INVALID_ENTRIES)
+  ) u_harq_lock (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_job(slot_job),
+      .slot_has_result(slot_has_result),
+      .slot_result(slot_result),
+      .copy_valid(copy_valid),
+      .copy_slot(copy_slot),
+      .copy_job(copy_job),
+      .slot_harq(slot_harq),
+      .take_valid(take_valid),
+      .take_slot(take_slot),
+      .dispatch_allow(dispatch_allow),
+      .dispatch_reject(dispatch_reject),
+      .slot_killed(slot_killed),
+      .slot_ready(slot_ready),
+      .commit_hold(commit_hold),
+      .commit_valid(commit_valid),
+      .commit_slot(commit_slot),
+      .clear_valid(harq_clear_valid),
+      .clear_pid(harq_clear_pid),
+      .full_error_clear(harq_full_error_clear),
+      .entry_valid(harq_entry_valid),
+      .entry_pid(harq_entry_pid),
+      .entry_count(harq_entry_count),
+      .table_full(harq_table_full),
+      .full_event(harq_full_event),
+      .full_error(harq_full_error)
+  );
+
   uln_irq_coalesce u_irq_coalesce (
       .clk(clk),
       .rst_n(rst_n),
       .record_written(record_written),
-      .error_level(cpl_write_error || |fetch_error),
+      .error_level(cpl_write_error || harq_full_error || |fetch_error),
       .completion_clear(irq_completion_clear),
+      .harq_full_event(harq_full_event),
+      .harq_full_clear(irq_harq_full_clear),
       .coal_count(coal_count),
       .coal_timer(coal_timer),
       .irq_enable(irq_enable),

@@ -44,6 +44,14 @@ module uln_job_table
     output uln_job_t slot_job[MAX_JOB_SLOTS],
     output logic [MAX_JOB_SLOTS-1:0] kill,
 
+    // HARQ lock
+    input logic [MAX_JOB_SLOTS-1:0] dispatch_allow = '1,
+    input logic [MAX_JOB_SLOTS-1:0] dispatch_reject = '0,
+    output logic take_valid,
+    output logic [SLOT_W-1:0] take_slot,
+    output logic [MAX_JOB_SLOTS-1:0] slot_rejected,
+    output logic [NUM_QUEUES-1:0] queue_blocked,
+
     // completion
     output logic [MAX_JOB_SLOTS-1:0] cpl_candidate,
     output logic [MAX_JOB_SLOTS-1:0] slot_killed,
@@ -81,15 +89,19 @@ module uln_job_table
   logic [MAX_JOB_SLOTS-1:0] killed;
   logic [MAX_JOB_SLOTS-1:0] bus_killed;
   logic [MAX_JOB_SLOTS-1:0] has_result;
+  logic [MAX_JOB_SLOTS-1:0] rejected;
   uln_job_t job_store[MAX_JOB_SLOTS];
   uln_job_result_t result_store[MAX_JOB_SLOTS];
 
   // dispatch order
   logic [MAX_JOB_SLOTS-1:0] ahead[MAX_JOB_SLOTS];
   logic [MAX_JOB_SLOTS-1:0] waiting;
+  logic [MAX_JOB_SLOTS-1:0] same_queue[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] startable;
   logic [MAX_JOB_SLOTS-1:0] oldest;
   logic [SLOT_W-1:0] oldest_slot;
   logic dispatch_load;
+  logic reject_load;
 
   // kills
   logic [MAX_JOB_SLOTS-1:0] kill_now;
@@ -149,13 +161,20 @@ module uln_job_table
 
   assign copy_aborted = copy_valid && |copy_hit;
 
-  // oldest job not yet dispatched
+  // oldest job that may start; a job waits behind an older job of its own queue and while its
+  // HARQ process is held, and other queues pass it
   always_comb begin
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      waiting[j] = held[j] && !dispatched[j] && !killed[j];
+      waiting[j] = held[j] && !dispatched[j] && !killed[j] && !rejected[j];
+      for (int k = 0; k < MAX_JOB_SLOTS; k++) begin
+        same_queue[j][k] = (job_store[j].queue_id == job_store[k].queue_id);
+      end
     end
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      oldest[j] = waiting[j] && ((ahead[j] & waiting) == '0);
+      startable[j] = waiting[j] && dispatch_allow[j] && ((ahead[j] & waiting & same_queue[j]) == '0);
+    end
+    for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+      oldest[j] = startable[j] && ((ahead[j] & startable) == '0);
     end
     oldest_slot = '0;
     for (int j = MAX_JOB_SLOTS - 1; j >= 0; j--) begin
@@ -165,7 +184,26 @@ module uln_job_table
     end
   end
 
-  assign dispatch_load = !dispatch.valid && |oldest;
+  // a combining job on a process in the invalid-process table completes without dispatch
+  assign reject_load = !dispatch.valid && |(oldest & dispatch_reject);
+  assign dispatch_load = !dispatch.valid && |(oldest & ~dispatch_reject);
+  assign take_valid = dispatch_load;
+  assign take_slot = oldest_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_blocked <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_blocked[q] <= 1'b0;
+        for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+          if (waiting[j] && !dispatch_allow[j] && job_store[j].queue_id == QUEUE_W'(q)) begin
+            queue_blocked[q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,6 +261,7 @@ module uln_job_table
       killed <= '0;
       bus_killed <= '0;
       has_result <= '0;
+      rejected <= '0;
     end else begin
       for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
         if (reserve_valid && reserve_slot == SLOT_W'(j)) begin
@@ -237,12 +276,17 @@ module uln_job_table
           dispatched[j] <= 1'b0;
           committed[j] <= 1'b0;
           has_result[j] <= 1'b0;
+          rejected[j] <= 1'b0;
           bus_killed[j] <= 1'b0;
           killed[j] <= copy_aborted;
           finished[j] <= copy_aborted;
         end else begin
           if (dispatch_load && oldest_slot == SLOT_W'(j)) begin
             dispatched[j] <= 1'b1;
+          end
+          if (reject_load && oldest_slot == SLOT_W'(j)) begin
+            rejected[j] <= 1'b1;
+            finished[j] <= 1'b1;
           end
           if (done.valid && done.slot == SLOT_W'(j)) begin
             finished[j]   <= 1'b1;
@@ -272,6 +316,7 @@ module uln_job_table
           killed[j] <= 1'b0;
           bus_killed[j] <= 1'b0;
           has_result[j] <= 1'b0;
+          rejected[j] <= 1'b0;
         end
       end
     end
@@ -302,6 +347,7 @@ module uln_job_table
   assign slot_killed = killed;
   assign slot_bus_killed = bus_killed;
   assign slot_has_result = has_result;
+  assign slot_rejected = rejected;
   assign cpl_candidate = held & finished & ~committed;
 
   // copies and completion issues wait while an abort is decided, which keeps

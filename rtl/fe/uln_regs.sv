@@ -80,6 +80,17 @@ module uln_regs
     input logic [QUEUE_W-1:0] pending_queue[PENDING_ABORTS],
     input logic [SEQ_W-1:0] pending_seq[PENDING_ABORTS],
 
+    // invalid-process table
+    output logic harq_clear_valid,
+    output logic [HARQ_PID_W-1:0] harq_clear_pid,
+    output logic harq_full_error_clear,
+    output logic irq_harq_full_clear,
+    input logic [HARQ_INVALID_ENTRIES-1:0] harq_entry_valid,
+    input logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES],
+    input logic [3:0] harq_entry_count,
+    input logic harq_table_full,
+    input logic harq_full_error,
+
     // block state
     input logic slots_empty,
     input logic axi_idle
@@ -111,6 +122,9 @@ module uln_regs
   localparam logic [7:0] REG_HARQ_BASE_LO = 8'h60;
   localparam logic [7:0] REG_HARQ_BASE_HI = 8'h64;
   localparam logic [7:0] REG_HARQ_STRIDE = 8'h68;
+  localparam logic [7:0] REG_HARQ_INV_STATUS = 8'h6C;
+  localparam logic [7:0] REG_HARQ_INV_CLEAR = 8'h70;
+  localparam logic [7:0] REG_HARQ_INV_ENTRY = 8'h80;
   localparam logic [7:0] REG_PENDING_ABORT = 8'hA0;
 
   // ring and completion offsets
@@ -137,21 +151,8 @@ module uln_regs
   localparam logic [31:0] OFFSET_BG1_RESET = 32'h0000_0302;
   localparam logic [31:0] OFFSET_BG2_RESET = 32'h0000_0203;
 
-  // the encoder and the HARQ combiner are not in the design yet, so their
-  // capability bits read 0 whatever the build parameters ask for
-  localparam bit ENCODER_PRESENT = 1'b0;
-  localparam bit HARQ_PRESENT = 1'b0;
-
   localparam logic [31:0] CAPABILITY_VALUE = {
-    8'h00,
-    4'(NUM_CORES),
-    4'(JOB_SLOTS),
-    1'b0,
-    RETRY_EN,
-    HARQ_EN && HARQ_PRESENT,
-    ENCODER_EN && ENCODER_PRESENT,
-    2'b00,
-    10'(LANES)
+    8'h00, 4'(NUM_CORES), 4'(JOB_SLOTS), 1'b0, RETRY_EN, HARQ_EN, ENCODER_EN, 2'b00, 10'(LANES)
   };
 
   typedef enum logic [1:0] {
@@ -289,6 +290,12 @@ module uln_regs
   // write-one-to-clear pulses
   assign cpl_error_clear = wr_global && (wr_offset == REG_GLOBAL_ERROR) && wr_bits[0];
   assign irq_completion_clear = wr_global && (wr_offset == REG_IRQ_STATUS) && wr_bits[0];
+  assign irq_harq_full_clear = wr_global && (wr_offset == REG_IRQ_STATUS) && wr_bits[2];
+  assign harq_full_error_clear = wr_global && (wr_offset == REG_GLOBAL_ERROR) && wr_bits[1];
+
+  // invalid-process table clear
+  assign harq_clear_valid = wr_global && (wr_offset == REG_HARQ_INV_CLEAR) && (wr_strb != '0);
+  assign harq_clear_pid = wr_bits[HARQ_PID_W-1:0];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -497,7 +504,7 @@ module uln_regs
       REG_CAPABILITY: global_word = CAPABILITY_VALUE;
       REG_CONTROL: global_word = {30'h0, ctrl_quiesce, ctrl_enable};
       REG_STATUS: global_word = {30'h0, status_quiesced, status_idle};
-      REG_GLOBAL_ERROR: global_word = {16'h0, fetch_error, 7'h0, cpl_write_error};
+      REG_GLOBAL_ERROR: global_word = {16'h0, fetch_error, 6'h0, harq_full_error, cpl_write_error};
       REG_ARB_MODE: global_word = {24'h0, arb_strict};
       REG_ARB_WEIGHT_LO: global_word = weight_lo;
       REG_ARB_WEIGHT_HI: global_word = weight_hi;
@@ -512,7 +519,13 @@ module uln_regs
       REG_HARQ_BASE_LO: global_word = {harq_base_reg[31:BASE_LSB], 6'b0};
       REG_HARQ_BASE_HI: global_word = {16'h0, harq_base_reg[AXI_ADDR_W-1:32]};
       REG_HARQ_STRIDE: global_word = {harq_stride_reg, 6'b0};
+      REG_HARQ_INV_STATUS: global_word = {23'h0, harq_table_full, 4'h0, harq_entry_count};
       default: begin
+        for (int i = 0; i < HARQ_INVALID_ENTRIES; i++) begin
+          if ({rd_addr[7:2], 2'b00} == REG_HARQ_INV_ENTRY + 8'(4 * i)) begin
+            global_word = {harq_entry_valid[i], 15'h0, harq_entry_pid[i]};
+          end
+        end
         for (int i = 0; i < PENDING_ABORTS; i++) begin
           if ({rd_addr[7:2], 2'b00} == REG_PENDING_ABORT + 8'(4 * i)) begin
             global_word = {pending_seq[i], pending_valid[i], 12'h0, pending_queue[i]};

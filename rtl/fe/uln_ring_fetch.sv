@@ -13,6 +13,7 @@ module uln_ring_fetch
     input logic [NUM_QUEUES-1:0] ring_enable,
     input logic [NUM_QUEUES-1:0] ring_enable_rise,
     input logic [NUM_QUEUES-1:0] fetch_error_clear,
+    input logic [NUM_QUEUES-1:0] queue_hold = '0,
 
     // ring state
     output logic [RING_IDX_W-1:0] ring_cons[NUM_QUEUES],
@@ -93,7 +94,7 @@ module uln_ring_fetch
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       not_empty[q] = (issue_index[q] != ring_prod[q]);
-      arb_request[q] = not_empty[q] && ring_enable[q] && !fetch_error[q] && !drop[q]
+      arb_request[q] = not_empty[q] && ring_enable[q] && !fetch_error[q] && !drop[q] && !queue_hold[q]
           && ctrl_enable && !ctrl_quiesce && issue_idle && slot_available && ticket_ready;
     end
   end

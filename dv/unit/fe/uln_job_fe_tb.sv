@@ -51,12 +51,20 @@ module uln_job_fe_tb;
   localparam int unsigned F_CRC_FAIL = 0;
   localparam int unsigned F_RETRY = 1;
   localparam int unsigned F_HOLD = 2;
+  localparam int unsigned F_DESC_ERROR = 3;
+
+  // descriptor word 0 of a decode job, and its HARQ bits
+  localparam logic [31:0] DESC_DECODE = 32'h0000_0101;
+  localparam logic [31:0] DESC_HARQ = 32'h0008_0000;
+  localparam logic [31:0] DESC_HARQ_FIRST = 32'h0010_0000;
+  localparam int unsigned HARQ_ENTRIES = 8;
 
   typedef enum int {
     K_NORMAL,
     K_ABORT_UNFETCHED,
     K_KILL_ABORT,
-    K_KILL_BUS
+    K_KILL_BUS,
+    K_HARQ_INVALID
   } kind_e;
 
   typedef struct {
@@ -65,6 +73,7 @@ module uln_job_fe_tb;
     int seq;
     logic [31:0] tag;
     kind_e kind;
+    bit harq;
     bit seen;
   } expect_t;
 
@@ -302,6 +311,11 @@ module uln_job_fe_tb;
   // or soon after its kill, and keeps its slot busy for a few cycles more
   function automatic uln_job_result_t result_of(input logic [31:0] tag);
     uln_job_result_t r;
+    if (tag[F_DESC_ERROR]) begin
+      r = '0;
+      r.status = ST_DESC_ERROR;
+      return r;
+    end
     r.status = tag[F_CRC_FAIL] ? ST_TB_CRC_FAIL : ST_OK;
     r.tb_crc_ok = !tag[F_CRC_FAIL];
     r.retry_used = tag[F_RETRY];
@@ -405,6 +419,30 @@ module uln_job_fe_tb;
     end
   end
 
+  // dispatch and commit cycles of each job, by queue and sequence number
+  int dispatch_at[int];
+  int commit_at[int];
+  bit cpl_req_waiting;
+
+  function automatic int job_key(input int q, input int seq);
+    return q * 65536 + seq;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_req_waiting <= 1'b0;
+    end else begin
+      if (dispatch.valid && dispatch.ready) begin
+        dispatch_at[job_key(int'(dispatch.job.queue_id), int'(dispatch.job.seq))] = cycle;
+      end
+      if (cpl_wr.req_valid && !cpl_req_waiting) begin
+        commit_at[job_key(int'(slot_job[cpl_wr.req_slot].queue_id),
+                          int'(slot_job[cpl_wr.req_slot].seq))] = cycle;
+      end
+      cpl_req_waiting <= cpl_wr.req_valid && !cpl_wr.req_ready;
+    end
+  end
+
   // register access drives inputs just after the rising edge and samples
   // outputs at the falling edge
   task automatic step();
@@ -504,21 +542,24 @@ module uln_job_fe_tb;
     return 32'hA000_0000 + 32'(q) * 32'h0100_0000 + 32'(seq) * 32'h100 + 32'(flags);
   endfunction
 
-  // write descriptors and advance PROD once
+  // write descriptors and advance PROD once; word 0 and the process number are given for HARQ
+  // jobs, and the other words are filler that the front end does not read
   task automatic post(input int q, input int count, input logic [7:0] flags = 8'h00,
-                      input kind_e kind = K_NORMAL);
+                      input kind_e kind = K_NORMAL, input logic [31:0] word0 = DESC_DECODE,
+                      input int pid = -1);
     for (int i = 0; i < count; i++) begin
       logic [47:0] addr;
       logic [31:0] tag;
       addr = ring_base[q] + 48'(ring_prod[q] * 64);
       tag  = make_tag(q, ring_seq[q], flags);
-      put_word(addr, 32'h0000_0101);
+      put_word(addr, word0);
       put_word(addr + 4, tag);
       for (int w = 2; w < 16; w++) begin
         put_word(addr + 48'(w * 4), 32'(q * 1000 + i * 16 + w));
       end
+      if (pid >= 0) put_word(addr + 20, 32'(pid) << 16);
       expected.push_back('{queue_id: q, index: ring_prod[q], seq: ring_seq[q], tag: tag,
-                         kind: kind, seen: 1'b0});
+                         kind: kind, harq: (word0 & DESC_HARQ) != 0, seen: 1'b0});
       ring_prod[q] = (ring_prod[q] + 1) % ring_size[q];
       ring_seq[q]  = (ring_seq[q] + 1) % 65536;
     end
@@ -568,6 +609,19 @@ module uln_job_fe_tb;
     if (w[5] == 0 || w[5] > 100000) fail($sformatf("record cycles %0d out of range", w[5]));
     if (w[6] != 0 || w[7] != 0 || w[1][7:3] != 0) fail("record reserved bits set");
     case (expected[i].kind)
+      K_HARQ_INVALID: begin
+        if (w[1][15:8] != ST_HARQ_INVALID || w[2][31:16] != 0 || w[3] != 32'h2 || w[4] != 0) begin
+          fail($sformatf(
+               "HARQ invalid record of queue %0d seq %0d: %h %h %h %h",
+               q,
+               seq,
+               w[1],
+               w[2],
+               w[3],
+               w[4]
+               ));
+        end
+      end
       K_NORMAL: begin
         if (w[1][15:8] != r.status || w[2][23:16] != r.blocks || w[2][31:24] != r.blocks_failed
             || w[3] != {16'h0, r.iter_max, 5'h0, r.retry_used, 1'b0, r.tb_crc_ok}
@@ -577,14 +631,16 @@ module uln_job_fe_tb;
         end
       end
       K_ABORT_UNFETCHED: begin
-        if (w[1][15:8] != ST_ABORTED || w[2][31:16] != 0 || w[3] != 0 || w[4] != 0) begin
+        if (w[1][15:8] != ST_ABORTED || w[2][31:16] != 0 || w[3] != {30'h0, expected[i].harq, 1'b0}
+            || w[4] != 0) begin
           fail($sformatf("unfetched abort of queue %0d seq %0d: %h %h %h", q, seq, w[1], w[2], w[3]
                ));
         end
       end
       default: begin
         if (w[1][15:8] != (expected[i].kind == K_KILL_BUS ? ST_BUS_ERROR : ST_ABORTED)
-            || w[2][23:16] != r.blocks || w[2][31:24] != 0 || w[3] != 0 || w[4] != 0) begin
+            || w[2][23:16] != r.blocks || w[2][31:24] != 0 || w[3] != {30'h0, expected[i].harq, 1'b0}
+            || w[4] != 0) begin
           fail($sformatf(
                "killed job of queue %0d seq %0d: %h %h %h %h", q, seq, w[1], w[2], w[3], w[4]));
         end
@@ -695,6 +751,66 @@ module uln_job_fe_tb;
     return -1;
   endfunction
 
+  task automatic post_harq(input int q, input int pid, input bit first,
+                           input logic [7:0] flags = 8'h00, input kind_e kind = K_NORMAL);
+    post(q, 1, flags, kind, DESC_DECODE | DESC_HARQ | (first ? DESC_HARQ_FIRST : 32'h0), pid);
+  endtask
+
+  // a job posted with F_HOLD runs until it is killed or finished here
+  task automatic finish_job(input int q, input int seq);
+    int s;
+    s = slot_of(q, seq);
+    if (s < 0) fail($sformatf("job of queue %0d seq %0d not in the pipeline", q, seq));
+    else pipe_left[s] = 0;
+  endtask
+
+  function automatic bit was_dispatched(input int q, input int seq);
+    return dispatch_at.exists(job_key(q, seq));
+  endfunction
+
+  task automatic expect_dispatched_after(input int q_first, input int seq_first, input int q_second,
+                                         input int seq_second, input string name);
+    int first_key;
+    int second_key;
+    first_key  = job_key(q_first, seq_first);
+    second_key = job_key(q_second, seq_second);
+    if (!commit_at.exists(first_key) || !dispatch_at.exists(second_key)) begin
+      fail($sformatf("%s: commit or dispatch missing", name));
+    end else if (dispatch_at[second_key] <= commit_at[first_key]) begin
+      fail($sformatf(
+           "%s: dispatched at %0d, the holder committed at %0d",
+           name,
+           dispatch_at[second_key],
+           commit_at[first_key]
+           ));
+    end
+  endtask
+
+  // HARQ_INV_STATUS and the set of valid HARQ_INV_ENTRY registers
+  task automatic expect_table(input int pids[$], input string name);
+    logic [31:0] data;
+    int found[$];
+    reg_read(HARQ_INV_STATUS, data);
+    if (data != {23'h0, pids.size() == HARQ_ENTRIES, 4'h0, 4'(pids.size())}) begin
+      fail($sformatf("%s: HARQ_INV_STATUS %h with %0d entries expected", name, data, pids.size()));
+    end
+    for (int i = 0; i < HARQ_ENTRIES; i++) begin
+      reg_read(HARQ_INV_ENTRY + 16'(4 * i), data);
+      if (data[31] && data[30:16] == 0) found.push_back(int'(data[15:0]));
+      else if (data != 0) fail($sformatf("%s: HARQ_INV_ENTRY %0d reads %h", name, i, data));
+    end
+    found.sort();
+    pids.sort();
+    if (found.size() != pids.size()) begin
+      fail($sformatf("%s: %0d valid entries, expected %0d", name, found.size(), pids.size()));
+    end else begin
+      foreach (pids[i]) begin
+        if (found[i] != pids[i])
+          fail($sformatf("%s: entry %0d, expected %0d", name, found[i], pids[i]));
+      end
+    end
+  endtask
+
   task automatic abort(input int q, input int seq, input logic [1:0] outcome, input string name);
     logic [31:0] data;
     reg_write(ABORT, 32'(seq) * 32'h1_0000 + 32'(q));
@@ -745,7 +861,7 @@ module uln_job_fe_tb;
 
   task automatic check_reset_values();
     expect_reg(VERSION, 32'h0001_0000, "VERSION");
-    expect_reg(CAPABILITY, 32'(384) | (32'(1) << 14) | (32'(JOB_SLOTS) << 16) | (32'(1) << 20),
+    expect_reg(CAPABILITY, 32'(384) | (32'(7) << 12) | (32'(JOB_SLOTS) << 16) | (32'(1) << 20),
                "CAPABILITY");
     expect_reg(CONTROL, 0, "CONTROL");
     expect_reg(STATUS, 1, "STATUS");
@@ -830,6 +946,7 @@ module uln_job_fe_tb;
   int start;
   int first;
   int second;
+  int third;
   int pointer;
   int used;
 
@@ -1119,6 +1236,191 @@ module uln_job_fe_tb;
       drain();
     end
 
+    // HARQ jobs on one process: the later one waits for the earlier one's commit, in one queue and
+    // across queues, and jobs on other processes and other queues pass it
+    dispatch_at.delete();
+    commit_at.delete();
+    reg_write(ARB_MODE, 0);
+    if (JOB_SLOTS > 1) begin
+      first  = ring_seq[0];
+      second = ring_seq[1];
+      third  = ring_seq[2];
+      post_harq(0, 5, 1'b1, 8'h04);
+      wait_cycles(150);
+      post_harq(0, 5, 1'b0);
+      post(0, 1, 8'h00);
+      post_harq(1, 6, 1'b0);
+      post_harq(2, 5, 1'b0);
+      wait_cycles(500);
+      if (!was_dispatched(0, first)) fail("holder on process 5 not dispatched");
+      if (was_dispatched(0, first + 1)) fail("job on held process 5 dispatched in the same queue");
+      if (was_dispatched(0, first + 2)) fail("job passed the waiting job of its own queue");
+      if (was_dispatched(2, third)) fail("job on held process 5 dispatched from another queue");
+      if (!commit_at.exists(job_key(1, second))) fail("job on another process did not pass");
+      finish_job(0, first);
+      drain();
+      expect_dispatched_after(0, first, 0, first + 1, "same queue");
+      expect_dispatched_after(0, first, 2, third, "other queue");
+      if (dispatch_at[job_key(0, first+1)] < dispatch_at[job_key(2, third)]) begin
+        expect_dispatched_after(0, first + 1, 2, third, "two waiting jobs");
+      end else begin
+        expect_dispatched_after(2, third, 0, first + 1, "two waiting jobs");
+      end
+      if (!was_dispatched(
+              0, first + 2
+          ) || dispatch_at[job_key(
+              0, first+2
+          )] <= dispatch_at[job_key(
+              0, first+1
+          )]) begin
+        fail("queue order lost behind a waiting HARQ job");
+      end
+      expect_table('{}, "after jobs that completed");
+    end
+
+    // an aborted holder enters its process, and the combining job queued behind it completes as
+    // HARQ invalid without being dispatched
+    first = ring_seq[0];
+    post_harq(0, 5, 1'b1, 8'h04, K_KILL_ABORT);
+    wait_cycles(200);
+    second = ring_seq[1];
+    if (JOB_SLOTS > 1) begin
+      post_harq(1, 5, 1'b0, 8'h00, K_HARQ_INVALID);
+      wait_cycles(200);
+    end
+    abort(0, first, ABORT_KILLED, "abort of a HARQ holder");
+    if (JOB_SLOTS == 1) post_harq(1, 5, 1'b0, 8'h00, K_HARQ_INVALID);
+    drain();
+    if (was_dispatched(1, second)) fail("combining job on an invalid process was dispatched");
+    expect_table('{5}, "after the aborted holder");
+
+    // a first transmission is dispatched, and clears the entry only when it completes
+    first = ring_seq[2];
+    post_harq(2, 5, 1'b1, 8'h04);
+    wait_cycles(200);
+    if (!was_dispatched(2, first)) fail("first transmission on an invalid process not dispatched");
+    expect_table('{5}, "first transmission in flight");
+    finish_job(2, first);
+    drain();
+    expect_table('{}, "after the first transmission");
+    second = ring_seq[3];
+    post_harq(3, 5, 1'b0);
+    drain();
+    if (!was_dispatched(3, second)) fail("combining job after the clearing transmission");
+
+    // a bus error before any HARQ write enters the process; a descriptor error leaves the entry
+    // and a decoded first transmission with a TB CRC failure clears it
+    first = ring_seq[4];
+    post_harq(4, 7, 1'b1, 8'h04, K_KILL_BUS);
+    wait_cycles(200);
+    slot = slot_of(4, first);
+    if (slot < 0) fail("HARQ job for the bus error not found");
+    else begin
+      slot_bus_error[slot] = 1'b1;
+      step();
+      slot_bus_error = '0;
+    end
+    drain();
+    expect_table('{7}, "after the bus error");
+    post_harq(4, 7, 1'b1, 8'h08);
+    drain();
+    expect_table('{7}, "after a descriptor error");
+    post_harq(4, 7, 1'b1, 8'h01);
+    drain();
+    expect_table('{}, "after a first transmission failing its TB CRC");
+
+    // an aborted unfetched combining job enters its process, and HARQ_INV_CLEAR removes it
+    reg_write(CONTROL, 0);
+    first = ring_seq[5];
+    post_harq(5, 8, 1'b0, 8'h00, K_ABORT_UNFETCHED);
+    abort(5, first, ABORT_PENDING, "abort of an unfetched HARQ job");
+    reg_write(CONTROL, 1);
+    drain();
+    expect_table('{8}, "after the unfetched abort");
+    reg_write(HARQ_INV_CLEAR, 32'h0000_0009);
+    expect_table('{8}, "after a clear of another process");
+    reg_write(HARQ_INV_CLEAR, 32'h0000_0008);
+    expect_table('{}, "after HARQ_INV_CLEAR");
+    second = ring_seq[5];
+    post_harq(5, 8, 1'b0);
+    drain();
+    if (!was_dispatched(5, second)) fail("combining job after HARQ_INV_CLEAR");
+
+    // a job killed while it waits for its process enters it too
+    if (JOB_SLOTS > 1) begin
+      first  = ring_seq[6];
+      second = ring_seq[7];
+      post_harq(6, 20, 1'b0, 8'h04);
+      wait_cycles(200);
+      post_harq(7, 20, 1'b1, 8'h00, K_ABORT_UNFETCHED);
+      wait_cycles(200);
+      if (was_dispatched(7, second)) fail("job on held process 20 dispatched");
+      abort(7, second, ABORT_KILLED, "abort of a waiting HARQ job");
+      wait_cycles(100);
+      finish_job(6, first);
+      drain();
+      if (was_dispatched(7, second)) fail("killed waiting job dispatched");
+      expect_table('{20}, "after the waiting job's abort");
+      reg_write(HARQ_INV_CLEAR, 32'd20);
+    end
+
+    // a full table holds back the completion that needs an entry until software clears one
+    reg_write(IRQ_STATUS, 7);
+    reg_write(IRQ_ENABLE, 4);
+    for (int n = 0; n < HARQ_ENTRIES; n++) begin
+      first = ring_seq[0];
+      post_harq(0, 100 + n, n[0], 8'h04, K_KILL_ABORT);
+      wait_cycles(150);
+      abort(0, first, ABORT_KILLED, "abort filling the table");
+      drain();
+    end
+    expect_table('{100, 101, 102, 103, 104, 105, 106, 107}, "table filled");
+    expect_reg(GLOBAL_ERROR, 0, "GLOBAL_ERROR with the table full and nothing waiting");
+    expect_reg(IRQ_STATUS, 1, "IRQ_STATUS with the table full and nothing waiting");
+    reg_write(IRQ_STATUS, 1);
+    first = ring_seq[0];
+    post_harq(0, 108, 1'b1, 8'h04, K_KILL_ABORT);
+    wait_cycles(150);
+    abort(0, first, ABORT_KILLED, "abort needing an entry");
+    if (JOB_SLOTS > 1) begin
+      second = ring_seq[1];
+      third  = ring_seq[2];
+      post_harq(1, 104, 1'b1, 8'h04, K_KILL_ABORT);
+      wait_cycles(150);
+      abort(1, second, ABORT_KILLED, "abort on a process already in the table");
+      post(2, 1, 8'h00);
+    end
+    wait_cycles(400);
+    if (commit_at.exists(job_key(0, first))) fail("completion written with the table full");
+    expect_reg(GLOBAL_ERROR, 2, "GLOBAL_ERROR with a completion waiting for an entry");
+    reg_read(IRQ_STATUS, data);
+    if (data[31:1] != 31'h3)
+      fail($sformatf("IRQ_STATUS %h with a completion waiting for an entry", data));
+    if (!irq) fail("irq low with a completion waiting for an entry");
+    if (JOB_SLOTS > 1) begin
+      if (!commit_at.exists(job_key(1, second))) fail("kill on an entered process waited");
+      if (!commit_at.exists(job_key(2, third))) fail("other job waited behind the full table");
+    end
+    reg_write(HARQ_INV_CLEAR, 32'd103);
+    drain();
+    expect_table('{100, 101, 102, 104, 105, 106, 107, 108}, "after the clear");
+    expect_reg(GLOBAL_ERROR, 2, "GLOBAL_ERROR bit 1 stays until written");
+    reg_write(GLOBAL_ERROR, 2);
+    expect_reg(GLOBAL_ERROR, 0, "GLOBAL_ERROR bit 1 cleared");
+    reg_write(IRQ_STATUS, 7);
+    expect_reg(IRQ_STATUS, 0, "IRQ_STATUS.HARQ_INV_FULL cleared");
+    for (int n = 100; n < 109; n++) reg_write(HARQ_INV_CLEAR, n);
+    expect_table('{}, "after clearing every entry");
+    reg_write(IRQ_ENABLE, 1);
+
+    // a process entered before the completion error below, to be emptied by the reset
+    first = ring_seq[3];
+    post_harq(3, 30, 1'b1, 8'h04, K_KILL_ABORT);
+    wait_cycles(150);
+    abort(3, first, ABORT_KILLED, "abort before the reset");
+    drain();
+    expect_table('{30}, "before the reset");
+
     // completion write error halts the ring
     cpl_fail_next = 1'b1;
     post(0, 2, 8'h00);
@@ -1133,9 +1435,13 @@ module uln_job_fe_tb;
 
     // reset in mid-traffic, then everything again from reset values
     post(1, 4, 8'h00);
+    post_harq(3, 31, 1'b1, 8'h04);
+    post_harq(4, 31, 1'b0);
     wait_cycles(40);
     reset_block(3);
     expected.delete();
+    dispatch_at.delete();
+    commit_at.delete();
     first_read_after_reset();
     check_reset_values();
     cpl_setup(48'h00AB_0000_1000, 16);
@@ -1143,7 +1449,9 @@ module uln_job_fe_tb;
     ring_setup(2, 48'h0000_0200_0000, 16);
     reg_write(CONTROL, 1);
     post(2, 3, 8'h00);
+    post_harq(2, 30, 1'b0);
     drain();
+    if (!was_dispatched(2, 3)) fail("combining job after reset not dispatched");
 
     $display("%0d records checked, %0d descriptor fetches", records, fetch_requests);
     if (errors != 0) begin

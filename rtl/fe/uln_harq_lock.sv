@@ -1,0 +1,263 @@
+module uln_harq_lock
+  import uln_pkg::*;
+#(
+    parameter int unsigned JOB_SLOTS = 8,
+    parameter bit HARQ_EN = 1'b1,
+    parameter int unsigned ENTRIES = HARQ_INVALID_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // jobs in slots
+    input uln_job_t slot_job[MAX_JOB_SLOTS],
+    input logic [MAX_JOB_SLOTS-1:0] slot_has_result,
+    input uln_job_result_t slot_result[MAX_JOB_SLOTS],
+    input logic copy_valid,
+    input logic [SLOT_W-1:0] copy_slot,
+    input uln_job_t copy_job,
+    output logic [MAX_JOB_SLOTS-1:0] slot_harq,
+
+    // dispatch
+    input logic take_valid,
+    input logic [SLOT_W-1:0] take_slot,
+    output logic [MAX_JOB_SLOTS-1:0] dispatch_allow,
+    output logic [MAX_JOB_SLOTS-1:0] dispatch_reject,
+
+    // completion
+    input logic [MAX_JOB_SLOTS-1:0] slot_killed,
+    input logic [MAX_JOB_SLOTS-1:0] slot_ready,
+    output logic [MAX_JOB_SLOTS-1:0] commit_hold,
+    input logic commit_valid,
+    input logic [SLOT_W-1:0] commit_slot,
+
+    // registers
+    input logic clear_valid,
+    input logic [HARQ_PID_W-1:0] clear_pid,
+    input logic full_error_clear,
+    output logic [ENTRIES-1:0] entry_valid,
+    output logic [HARQ_PID_W-1:0] entry_pid[ENTRIES],
+    output logic [3:0] entry_count,
+    output logic table_full,
+    output logic full_event,
+    output logic full_error
+);
+
+  localparam logic [MAX_JOB_SLOTS-1:0] SLOT_MASK = MAX_JOB_SLOTS'((1 << JOB_SLOTS) - 1);
+
+  // jobs as the lock sees them; with HARQ_EN clear there are no HARQ jobs
+  logic [MAX_JOB_SLOTS-1:0] slot_first;
+  logic [MAX_JOB_SLOTS-1:0] slot_decoded;
+  logic [HARQ_PID_W-1:0] slot_pid[MAX_JOB_SLOTS];
+  logic copy_harq;
+  logic [HARQ_PID_W-1:0] copy_pid;
+
+  always_comb begin
+    for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+      slot_harq[j] = HARQ_EN && (slot_job[j].desc.opcode == OP_DECODE) && slot_job[j].desc.harq_en;
+      slot_first[j] = slot_job[j].desc.harq_first;
+      slot_pid[j] = slot_job[j].desc.harq_pid;
+      slot_decoded[j] = slot_has_result[j] && !slot_killed[j]
+          && (slot_result[j].status == ST_OK || slot_result[j].status == ST_TB_CRC_FAIL);
+    end
+  end
+
+  assign copy_harq = HARQ_EN && (copy_job.desc.opcode == OP_DECODE) && copy_job.desc.harq_en;
+  assign copy_pid  = copy_job.desc.harq_pid;
+
+  logic [MAX_JOB_SLOTS-1:0] owner;
+
+  // same-process pairs among slots, written when a job is copied in
+  logic [MAX_JOB_SLOTS-1:0] same_pid[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] copy_same;
+
+  // slot jobs whose process is in the table
+  logic [MAX_JOB_SLOTS-1:0] in_table;
+  logic copy_in_table;
+  logic [ENTRIES-1:0] copy_match;
+
+  // commit, second stage
+  logic release_valid;
+  logic [SLOT_W-1:0] release_slot;
+  logic release_enter;
+  logic release_clear;
+  logic [HARQ_PID_W-1:0] release_pid;
+
+  // table updates
+  logic [ENTRIES-1:0] release_hit;
+  logic [ENTRIES-1:0] clear_hit;
+  logic [ENTRIES-1:0] free_entry;
+  logic insert;
+  logic register_clear;
+  logic [MAX_JOB_SLOTS-1:0] slot_is_release;
+  logic [MAX_JOB_SLOTS-1:0] slot_is_clear;
+
+  always_comb begin
+    for (int k = 0; k < MAX_JOB_SLOTS; k++) begin
+      copy_same[k] = copy_harq && slot_harq[k] && (slot_pid[k] == copy_pid)
+          && (copy_slot != SLOT_W'(k)) && SLOT_MASK[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        same_pid[j] <= '0;
+      end
+    end else if (copy_valid) begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (copy_slot == SLOT_W'(j)) begin
+          same_pid[j] <= copy_same;
+        end else begin
+          same_pid[j][copy_slot] <= copy_same[j];
+        end
+      end
+    end
+  end
+
+  // ownership from dispatch until the commit has updated the table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= '0;
+    end else begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (release_valid && release_slot == SLOT_W'(j)) begin
+          owner[j] <= 1'b0;
+        end
+        if (take_valid && take_slot == SLOT_W'(j) && slot_harq[j] && SLOT_MASK[j]) begin
+          owner[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+      dispatch_allow[j]  = (owner & same_pid[j]) == '0;
+      dispatch_reject[j] = slot_harq[j] && !slot_first[j] && in_table[j];
+    end
+  end
+
+  // an entry is needed when a killed job's process is not yet in the table, and it waits while
+  // the table is full or another entry is still being written
+  assign table_full = &entry_valid;
+
+  always_comb begin
+    for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+      commit_hold[j] = slot_harq[j] && slot_killed[j] && !in_table[j]
+          && (table_full || (release_valid && release_enter)) && SLOT_MASK[j];
+    end
+  end
+
+  assign full_event = |(commit_hold & slot_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+      release_slot  <= '0;
+      release_enter <= 1'b0;
+      release_clear <= 1'b0;
+      release_pid   <= '0;
+    end else begin
+      release_valid <= commit_valid;
+      if (commit_valid) begin
+        release_slot <= commit_slot;
+        release_enter <= slot_harq[commit_slot] && slot_killed[commit_slot];
+        release_clear <= slot_harq[commit_slot] && slot_first[commit_slot]
+            && slot_decoded[commit_slot];
+        release_pid <= slot_pid[commit_slot];
+      end
+    end
+  end
+
+  // table
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      release_hit[e] = entry_valid[e] && (entry_pid[e] == release_pid);
+      clear_hit[e]   = entry_valid[e] && (entry_pid[e] == clear_pid);
+    end
+    free_entry = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!entry_valid[e]) begin
+        free_entry = '0;
+        free_entry[e] = 1'b1;
+      end
+    end
+  end
+
+  // a register clear meeting a new entry for the same process leaves the entry in place
+  assign insert = release_valid && release_enter && (release_hit == '0);
+  assign register_clear = clear_valid && !(release_valid && release_enter
+      && (release_pid == clear_pid));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_pid[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if ((register_clear && clear_hit[e]) || (release_valid && release_clear && release_hit[e]))
+        begin
+          entry_valid[e] <= 1'b0;
+          entry_pid[e]   <= '0;
+        end
+        if (insert && free_entry[e]) begin
+          entry_valid[e] <= 1'b1;
+          entry_pid[e]   <= release_pid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_count <= '0;
+    end else begin
+      entry_count <= 4'($countones(entry_valid));
+    end
+  end
+
+  // per-slot view of the table, kept in step with it
+  always_comb begin
+    for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+      slot_is_release[j] = (slot_pid[j] == release_pid);
+      slot_is_clear[j]   = (slot_pid[j] == clear_pid);
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      copy_match[e] = entry_valid[e] && (entry_pid[e] == copy_pid);
+    end
+    copy_in_table = ((copy_match != '0) && !(register_clear && clear_pid == copy_pid)
+        && !(release_valid && release_clear && release_pid == copy_pid))
+        || (insert && release_pid == copy_pid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_table <= '0;
+    end else begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (copy_valid && copy_slot == SLOT_W'(j)) begin
+          in_table[j] <= copy_in_table;
+        end else if (insert && slot_is_release[j]) begin
+          in_table[j] <= 1'b1;
+        end else if ((register_clear && slot_is_clear[j])
+            || (release_valid && release_clear && slot_is_release[j])) begin
+          in_table[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // GLOBAL_ERROR bit 1 is set again in every cycle a completion still waits for an entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_error <= 1'b0;
+    end else if (full_event) begin
+      full_error <= 1'b1;
+    end else if (full_error_clear) begin
+      full_error <= 1'b0;
+    end
+  end
+
+endmodule
