@@ -16,6 +16,11 @@ module uln_datapath_chk_chan
     input logic fill_wr_bank,
     input logic [COL_W-1:0] fill_wr_col,
     input logic [LANES-1:0][SOFT_W-1:0] fill_wr_data,
+    input logic comb_core,
+    input logic comb_rd_en,
+    input logic comb_rd_bank,
+    input logic comb_wr_en,
+    input logic comb_wr_bank,
     input logic rd_en,
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
@@ -42,6 +47,27 @@ module uln_datapath_chk_chan
   a_bank_written_while_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fill_wr_hit && rd_en && (fill_wr_bank == rd_bank)));
+
+  // the input path and the combiner never meet on one bank
+  logic comb_rd_hit;
+  logic comb_wr_hit;
+  logic [1:0] fill_banks;
+  logic [1:0] comb_banks;
+
+  assign comb_rd_hit = comb_rd_en && (comb_core == 1'(CORE_ID));
+  assign comb_wr_hit = comb_wr_en && (comb_core == 1'(CORE_ID));
+
+  always_comb begin
+    fill_banks = '0;
+    comb_banks = '0;
+    if (fill_rd_hit) fill_banks[fill_rd_bank] = 1'b1;
+    if (fill_wr_hit) fill_banks[fill_wr_bank] = 1'b1;
+    if (comb_rd_hit) comb_banks[comb_rd_bank] = 1'b1;
+    if (comb_wr_hit) comb_banks[comb_wr_bank] = 1'b1;
+  end
+
+  a_fill_comb_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_banks & comb_banks) == '0);
 
   a_fill_rd_col :
   assert property (@(posedge clk) disable iff (!rst_n)

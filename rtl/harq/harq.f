@@ -1,1 +1,5 @@
+rtl/harq/uln_harq_pkg.sv
+rtl/harq/uln_harq_region.sv
+rtl/harq/uln_harq_reader.sv
+rtl/harq/uln_harq_pass.sv
 rtl/harq/uln_harq_combine.sv
