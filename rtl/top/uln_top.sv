@@ -378,7 +378,7 @@ module uln_top
         .WR_ID_BASE(1),
         .RD_BUSY_MASK(1'b1),
         .WR_BUSY_MASK(1'b1),
-        .RD_BUF_BEATS({32'd128})
+        .RD_BUF_BEATS({32'd256})
     ) u_dma_harq (
         .clk(clk),
         .rst_n(rst_n),
