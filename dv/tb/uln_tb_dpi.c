@@ -345,7 +345,7 @@ long long uln_tb_segment(long long tbs, int bg2, const char *what) {
 }
 
 /* vector files from the bit-true model */
-enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_KINDS };
+enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_HARQ, VEC_KINDS };
 
 static const char *const job_keys[] = {
     "queue",  "op",        "bg2",        "rv",       "qm",
@@ -557,6 +557,8 @@ int uln_tb_vec_load(const char *path) {
       if (parse_hex_bytes(cur, VEC_PAYLOAD, rest, where)) goto fail;
     } else if (!strcmp(word, "exp_report")) {
       if (parse_words(cur, rest, where)) goto fail;
+    } else if (!strcmp(word, "exp_harq")) {
+      if (parse_hex_bytes(cur, VEC_HARQ, rest, where)) goto fail;
     } else if (!strcmp(word, "exp_cpl")) {
       if (parse_pairs(rest, cpl_keys, CPL_KEYS, cur->cpl, where)) goto fail;
       cur->have_cpl = 1;
@@ -619,7 +621,7 @@ long long uln_tb_vec_field(int job, const char *name) {
   return -1;
 }
 
-/* length in bytes; kind 0 llr, 1 csi, 2 expected payload, 3 expected reports */
+/* length in bytes; kind 0 llr, 1 csi, 2 expected payload, 3 expected reports, 4 expected soft buffer */
 int uln_tb_vec_len(int job, int kind) {
   if (job < 0 || job >= job_count || kind < 0 || kind >= VEC_KINDS) return -1;
   return jobs[job].len[kind];

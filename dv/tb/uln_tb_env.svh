@@ -29,6 +29,7 @@ class uln_tb_env;
   int cpl_cons;
   bit hold_cons;
   longint unsigned harq_stride;
+  longint unsigned harq_base;
   uln_tb_vec offsets_from;
   uln_tb_region cpl_region;
   uln_tb_region ring_region[NUM_QUEUES];
@@ -366,8 +367,38 @@ class uln_tb_env;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (queues[q]) setup_ring(q, ring_entries);
     end
+    if (harq_en) setup_harq();
     if (enable) write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE"));
   endtask
+
+  // the base sits below the 4 GB line and the stride is no power of two, so process addresses
+  // carry into the high word
+  task automatic setup_harq(longint unsigned base = 64'h0000_0000_FFF8_0000,
+                            longint unsigned stride = 64'h0000_0000_0001_A9C0);
+    harq_base = base;
+    harq_stride = stride;
+    harq_mem.confined = 1;
+    write_reg("ULN_REG_HARQ_BASE_LO", base[31:0]);
+    write_reg("ULN_REG_HARQ_BASE_HI", 32'(base[47:32]));
+    write_reg("ULN_REG_HARQ_STRIDE", stride[31:0]);
+  endtask
+
+  // soft-buffer blocks of a HARQ job, the only lines the HARQ master may reach while it runs
+  function void add_harq_regions(uln_tb_job job);
+    int ncb = job.vec.n_cb();
+    job.harq_addr = harq_base + longint'(job.value("harq_pid")) * harq_stride;
+    if (job.no_data || !harq_en) return;
+    for (int r = 0; r < job.vec.c; r++) begin
+      job.harq_regions.push_back(harq_mem.add_region(
+                                 $sformatf(
+                                     "%s soft block %0d", job.name(), r
+                                 ),
+                                 job.harq_addr + longint'(r) * job.vec.soft_stride(),
+                                 ncb,
+                                 1
+                                 ));
+    end
+  endfunction
 
   // status a job must end with in this build, or -1 when the model decides
   function int build_status(uln_tb_job job);
@@ -439,14 +470,15 @@ class uln_tb_env;
     wait_ring_room(q);
 
     // buffers
-    job.in_bytes = job.vec.llr.size();
+    if (job.in_data.size() == 0) job.in_data = job.vec.llr;
+    job.in_bytes = job.in_data.size();
     job.in_addr  = alloc(job.in_bytes, job.in_align);
-    data_mem.write_bytes(job.in_addr, job.vec.llr);
+    data_mem.write_bytes(job.in_addr, job.in_data);
     job.in_region =
         data_mem.add_region({job.name(), " input"}, job.in_addr, job.in_bytes, 0, job.no_data);
     if (job.value("op") == 2) job.out_bytes = job.vec.payload.size();
     else job.out_bytes = int'(job.vec.get("tbs") / 8);
-    job.out_addr = alloc(job.out_bytes);
+    job.out_addr = alloc(job.out_bytes, job.out_align);
     job.out_region = data_mem.add_region({job.name(), " output"}, job.out_addr, job.out_bytes,
                                          !job.no_data, job.no_data);
     if (job.value("csi") != 0) begin
@@ -466,6 +498,7 @@ class uln_tb_env;
     end else begin
       job.report_addr = unused_region.lo + 64;
     end
+    if (job.value("harq") != 0) add_harq_regions(job);
 
     // descriptor
     uln_tb_desc_clear();
@@ -565,6 +598,8 @@ class uln_tb_env;
   function void seal(uln_tb_job job);
     uln_tb_region regions[$] = '{job.in_region, job.out_region, job.csi_region, job.report_region};
     foreach (regions[i]) if (regions[i] != null) seal_region(regions[i]);
+    foreach (job.harq_regions[i]) harq_mem.drop_region(job.harq_regions[i]);
+    job.harq_regions.delete();
   endfunction
 
   function void seal_region(uln_tb_region region);
@@ -608,7 +643,16 @@ class uln_tb_env;
     check(field(job, "blocks_failed") == 0 && field(job, "tb_crc_ok") == 0 && field(job, "iter_max"
           ) == 0 && field(job, "iter_total") == 0, $sformatf(
           "%s: a job that did not decode reports failed blocks, CRC or iterations", who));
-    check(field(job, "harq_invalid") == 0, $sformatf("%s: HARQ_INVALID set", who));
+    if (job.exp_harq_invalid >= 0) begin
+      check(field(job, "harq_invalid") == job.exp_harq_invalid, $sformatf(
+            "%s: HARQ_INVALID %0d, expected %0d",
+            who,
+            field(
+                job, "harq_invalid"
+            ),
+            job.exp_harq_invalid
+            ));
+    end
   endfunction
 
   function void check_model(uln_tb_job job);
@@ -647,6 +691,7 @@ class uln_tb_env;
       end
     end
     if (mismatches > 4) fail($sformatf("%s: %0d payload bytes differ", who, mismatches));
+    if (job.vec.harq.size() != 0 && harq_en) check_soft_buffer(job);
     if (job.value("report") != 0) begin
       if (job.vec.report.size() != job.report_bytes) begin
         fail($sformatf(
@@ -684,6 +729,48 @@ class uln_tb_env;
         end
       end
     end
+  endfunction
+
+  // the soft buffer holds the model's combined values once the record is written
+  function void check_soft_buffer(uln_tb_job job);
+    string who = job.name();
+    int ncb = job.vec.n_cb();
+    int mismatches = 0;
+    if (job.vec.harq.size() != job.vec.c * ncb) begin
+      fail($sformatf(
+           "%s: vector holds %0d soft bytes for %0d blocks of %0d",
+           who,
+           job.vec.harq.size(),
+           job.vec.c,
+           ncb
+           ));
+      return;
+    end
+    for (int r = 0; r < job.vec.c; r++) begin
+      for (int i = 0; i < ncb; i++) begin
+        longint unsigned addr = job.harq_addr + longint'(r) * job.vec.soft_stride() + i;
+        byte unsigned got = harq_mem.read_byte(addr);
+        byte unsigned want = job.vec.harq[r*ncb+i];
+        if (got != want) begin
+          if (mismatches < 4) begin
+            fail($sformatf(
+                 "%s: soft buffer block %0d position %0d is %0d, model %0d",
+                 who,
+                 r,
+                 i,
+                 $signed(
+                     got
+                 ),
+                 $signed(
+                     want
+                 )
+                 ));
+          end
+          mismatches++;
+        end
+      end
+    end
+    if (mismatches > 4) fail($sformatf("%s: %0d soft-buffer bytes differ", who, mismatches));
   endfunction
 
   // wait for every outstanding job, servicing completions

@@ -53,6 +53,7 @@ class uln_tb_vec;
   byte unsigned csi[];
   byte unsigned payload[];
   byte unsigned report[];
+  byte unsigned harq[];
 
   // segmentation
   int c;
@@ -72,6 +73,7 @@ class uln_tb_vec;
     copy_bytes(1, csi);
     copy_bytes(2, payload);
     copy_bytes(3, report);
+    copy_bytes(4, harq);
     c = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "c"));
     zc = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "zc"));
     k_prime = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "k_prime"));
@@ -98,6 +100,11 @@ class uln_tb_vec;
     if (field["lbrm"] == 0) return n;
     limited = (3 * field["tbs_lbrm"]) / (2 * c);
     return limited < n ? int'(limited) : n;
+  endfunction
+
+  // bytes between blocks of one process in the soft buffer
+  function int soft_stride();
+    return (n_cb() + 63) / 64 * 64;
   endfunction
 
   // largest E over the blocks exceeds the non-filler positions of the circular buffer
@@ -143,6 +150,8 @@ class uln_tb_job;
   bit noise;
   int noise_seed;
   int in_align = -1;
+  int out_align = -1;
+  byte unsigned in_data[];
 
   // memory
   longint unsigned in_addr;
@@ -157,12 +166,15 @@ class uln_tb_job;
   uln_tb_region out_region;
   uln_tb_region csi_region;
   uln_tb_region report_region;
+  longint unsigned harq_addr;
+  uln_tb_region harq_regions[$];
 
   // expectation
   uln_tb_expect_e expect_kind = EXPECT_MODEL;
   int exp_status;
   bit no_data;
   bit blocks_exact;
+  int exp_harq_invalid = 0;
 
   // outcome
   bit posted;

@@ -81,6 +81,9 @@ class uln_tb_mem;
   int unsigned violations;
   string first_violation;
 
+  // with confined set, every line of a burst must lie in a region that is not forbidden
+  bit confined;
+
   function new(string name);
     this.name = name;
   endfunction
@@ -255,6 +258,27 @@ class uln_tb_mem;
                   addr,
                   regions[i].name
                   ));
+      end
+    end
+    if (confined) begin
+      for (longint unsigned line = first; line <= last; line++) begin
+        bit held = 0;
+        foreach (regions[i]) begin
+          if (!regions[i].forbidden && regions[i].overlaps_lines(line, line)) begin
+            held = 1;
+            break;
+          end
+        end
+        if (!held) begin
+          violation($sformatf(
+                    "%s burst id %0d at 0x%0h reaches line 0x%0h outside the blocks of every job in flight",
+                    write ? "write" : "read",
+                    id,
+                    addr,
+                    line << 6
+                    ));
+          break;
+        end
       end
     end
   endfunction
