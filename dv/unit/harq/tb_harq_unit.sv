@@ -418,6 +418,8 @@ module tb_harq_unit;
   // memory contents before a scenario: random bytes, stored soft values, error pages
   task automatic prepare_memory();
     u_mem.error_page.delete();
+    u_mem.r_error_beats = 0;
+    u_mem.b_errors = 0;
     for (int word = 0; word < WORDS; word++) begin
       u_mem.mem[word] = random_chunk();
     end
@@ -751,6 +753,25 @@ module tb_harq_unit;
     end
   endfunction
 
+  // a case that asks for a kill, an error response or a reset must have had it
+  function automatic void check_events();
+    foreach (cases[i]) begin
+      case_t c = cases[i];
+      if ((c.kill_after >= 0 || c.error != 0) && !kill[c.slot]) begin
+        report($sformatf("%s: the slot was never killed", c.name));
+      end
+      if (c.reset_after >= 0) begin
+        report($sformatf("%s: the pass ended before the reset", c.name));
+      end
+      if (c.error != 0 && c.first != 0 && u_mem.b_errors == 0) begin
+        report($sformatf("%s: no write error response was given", c.name));
+      end
+      if (c.error != 0 && c.first == 0 && u_mem.r_error_beats == 0) begin
+        report($sformatf("%s: no read error response was given", c.name));
+      end
+    end
+  endfunction
+
   function automatic bit scenario_finished();
     if (next_command < cases.size() || awaiting_done.size() != 0 || check_queue.size() != 0) begin
       return 1'b0;
@@ -817,6 +838,7 @@ module tb_harq_unit;
             ? idle_run + 1 : 0;
         if (idle_run >= IDLE_CYCLES) begin
           check_memory();
+          check_events();
           scenario_over = 1'b1;
         end
       end
