@@ -184,6 +184,7 @@ module uln_harq_pass
   end
 
   // issue a column when its stored bytes are in and a write-back entry is free
+  // an error response stops the pass at once, since the kill it causes arrives some cycles later
   assign stop = kill[ctx_slot] || error_seen;
   assign entry_free = entry_valid[data_ptr] && (entry_dropped[data_ptr] ||
       (harq_wr.dat_valid && harq_wr.dat_ready && harq_wr.dat_last));
