@@ -1,4 +1,6 @@
-module tb_encpath;
+module tb_encpath #(
+    parameter bit SEG_CALC = 1'b0
+);
   import uln_pkg::*;
   import encpath_tb_pkg::*;
 
@@ -9,7 +11,7 @@ module tb_encpath;
   localparam int unsigned EXPECT_MAX = 1 << 17;
   localparam int unsigned MAX_CASES = 64;
   localparam longint unsigned TIMEOUT = 2_000_000;
-  localparam int RESET_AFTER = 700;
+  localparam int RESET_AFTER = 1200;
   localparam int PHASE_NORMAL = 0;
   localparam int PHASE_PERF = 1;
   localparam int PHASE_RESET_VICTIM = 2;
@@ -45,6 +47,8 @@ module tb_encpath;
   always #1 clk = ~clk;
 
   uln_blk_if blk ();
+  uln_blk_if tb_blk ();
+  uln_job_if job_if ();
   uln_dma_rd_if rd[1] ();
   uln_dma_wr_if wr[1] ();
   uln_job_done_if done ();
@@ -102,6 +106,35 @@ module tb_encpath;
       .coded_wr(wr[0]),
       .done(done)
   );
+
+  // tokens from the segmentation unit itself, or from the case file
+  if (SEG_CALC) begin : g_seg_calc
+    uln_seg_calc #(
+        .LANES(LANES)
+    ) u_seg_calc (
+        .clk(clk),
+        .rst_n(rst_n),
+        .job(job_if),
+        .offset_bg1(5'd2),
+        .retry_offset_bg1(5'd3),
+        .offset_bg2(5'd3),
+        .retry_offset_bg2(5'd2),
+        .harq_stride(32'd0),
+        .kill(kill),
+        .blk(blk)
+    );
+    assign tb_blk.ready = 1'b0;
+  end else begin : g_case_tokens
+    assign blk.valid = tb_blk.valid;
+    assign blk.kind = tb_blk.kind;
+    assign blk.slot = tb_blk.slot;
+    assign blk.params = tb_blk.params;
+    assign blk.llr_offset = tb_blk.llr_offset;
+    assign blk.csi_offset = tb_blk.csi_offset;
+    assign blk.end_status = tb_blk.end_status;
+    assign tb_blk.ready = blk.ready;
+    assign job_if.ready = 1'b0;
+  end
 
   uln_dma_master #(
       .NUM_RD(1),
@@ -383,6 +416,9 @@ module tb_encpath;
     slot_job[slot].desc.g = 32'(cases[j].g);
     slot_job[slot].desc.in_addr = 64'(BASE) + 64'(cases[j].in_addr);
     slot_job[slot].desc.out_addr = 64'(BASE) + 64'(cases[j].out_addr);
+    slot_job[slot].desc.max_iter = 6'd8;
+    // a refused case carries a modulation order the segmentation unit rejects
+    if (SEG_CALC && cases[j].end_status != ST_OK) slot_job[slot].desc.qm = 4'd3;
     job_start[j] = cycle;
     if (cases[j].kill_cycle != 0) begin
       fork
@@ -396,6 +432,16 @@ module tb_encpath;
           end
         end
       join_none
+    end
+    if (SEG_CALC) begin
+      @(negedge clk);
+      job_if.valid = 1'b1;
+      job_if.slot  = SLOT_W'(slot);
+      job_if.job   = slot_job[slot];
+      while (!job_if.ready) @(negedge clk);
+      @(negedge clk);
+      job_if.valid = 1'b0;
+      return;
     end
     foreach (cases[j].params[r]) begin
       if (kill[slot]) break;
@@ -419,14 +465,14 @@ module tb_encpath;
                             input uln_blk_params_t params, input logic [7:0] end_status,
                             input bit now);
     if (!now) @(negedge clk);
-    blk.valid = 1'b1;
-    blk.kind = kind;
-    blk.slot = SLOT_W'(slot);
-    blk.params = params;
-    blk.end_status = end_status;
-    while (!blk.ready) @(negedge clk);
+    tb_blk.valid = 1'b1;
+    tb_blk.kind = kind;
+    tb_blk.slot = SLOT_W'(slot);
+    tb_blk.params = params;
+    tb_blk.end_status = end_status;
+    while (!tb_blk.ready) @(negedge clk);
     @(negedge clk);
-    blk.valid = 1'b0;
+    tb_blk.valid = 1'b0;
   endtask
 
   task automatic load_job(input int j);
@@ -439,6 +485,47 @@ module tb_encpath;
     if (cases[j].err_read != 0) mark_error_pages(cases[j].in_addr, cases[j].tbs / 8);
     if (cases[j].err_write != 0) mark_error_pages(cases[j].out_addr, cases[j].expect_bytes);
   endtask
+
+  // block parameters from the segmentation unit against the model's
+  int param_errors = 0;
+
+  function automatic void compare_field(input string name, input int block, input string field,
+                                        input longint got, input longint want);
+    if (got != want) begin
+      param_errors++;
+      fail($sformatf(
+           "%s block %0d: segmentation gives %s %0d, model %0d", name, block, field, got, want));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (SEG_CALC && rst_n && blk.valid && blk.ready && blk.kind == TOK_BLOCK) begin
+      automatic int j = job_of_slot[blk.slot];
+      automatic int r = int'(blk.params.block);
+      automatic uln_blk_params_t got = blk.params;
+      automatic uln_blk_params_t want;
+      if (r >= cases[j].params.size()) begin
+        fail($sformatf("%s: block token %0d of %0d", cases[j].name, r, cases[j].params.size()));
+      end else begin
+        want = cases[j].params[r];
+        compare_field(cases[j].name, r, "bg2", got.bg2, want.bg2);
+        compare_field(cases[j].name, r, "zc", got.zc, want.zc);
+        compare_field(cases[j].name, r, "set", got.set_idx, want.set_idx);
+        compare_field(cases[j].name, r, "zc_a 2^zc_j", longint'(got.zc_a) << got.zc_j, want.zc);
+        compare_field(cases[j].name, r, "k_prime", got.k_prime, want.k_prime);
+        compare_field(cases[j].name, r, "k", got.k, want.k);
+        compare_field(cases[j].name, r, "n", got.n, want.n);
+        compare_field(cases[j].name, r, "ncb", got.ncb, want.ncb);
+        compare_field(cases[j].name, r, "k0", got.k0, want.k0);
+        compare_field(cases[j].name, r, "e", got.e, want.e);
+        compare_field(cases[j].name, r, "qm", got.qm, want.qm);
+        compare_field(cases[j].name, r, "tb_crc_in_block", got.tb_crc_in_block,
+                      want.tb_crc_in_block);
+        compare_field(cases[j].name, r, "tb_crc24", got.tb_crc24, want.tb_crc24);
+        compare_field(cases[j].name, r, "blocks", got.blocks, want.blocks);
+      end
+    end
+  end
 
   // coded-bit beats per job
   always @(posedge clk) begin
@@ -466,7 +553,8 @@ module tb_encpath;
       job_done[j] = 1'b1;
       job_end_cycle[j] = cycle;
       finished++;
-      if (res.blocks != 8'(cases[j].blocks)) begin
+      if (res.blocks != 8'(cases[j].blocks) &&
+          !(SEG_CALC && res.status != ST_OK && res.blocks == '0)) begin
         fail($sformatf("%s: blocks %0d, expected %0d", cases[j].name, res.blocks, cases[j].blocks));
       end
       if (res.tb_crc_ok || res.retry_used || res.blocks_failed != 0 || res.iter_max != 0 ||
@@ -548,13 +636,16 @@ module tb_encpath;
       slot_job[s]  = '0;
     end
     kill_req = '0;
-    blk.valid = 1'b0;
-    blk.kind = TOK_BLOCK;
-    blk.slot = '0;
-    blk.params = '0;
-    blk.llr_offset = '0;
-    blk.csi_offset = '0;
-    blk.end_status = '0;
+    tb_blk.valid = 1'b0;
+    tb_blk.kind = TOK_BLOCK;
+    tb_blk.slot = '0;
+    tb_blk.params = '0;
+    tb_blk.llr_offset = '0;
+    tb_blk.csi_offset = '0;
+    tb_blk.end_status = '0;
+    job_if.valid = 1'b0;
+    job_if.slot = '0;
+    job_if.job = '0;
     for (int j = 0; j < num_cases; j++) begin
       load_job(j);
     end
