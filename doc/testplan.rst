@@ -83,6 +83,8 @@ Checks on every test
      - no burst reaches a line of a job that transfers no data, or of a job after its completion was read
    * - HARQ master
      - no burst on the HARQ master when ``HARQ_EN`` is 0
+   * - HARQ soft buffer
+     - every line of a HARQ burst lies in a soft block of a HARQ job in flight (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
    * - register responses
      - every AXI4-Lite response is OKAY
    * - watchdog
@@ -141,11 +143,28 @@ core. A test is run with
 prints ``PASS``. Its log is ``build/tb_<name>/sim.log``. Every run uses
 ``+verilator+seed+7``.
 
+The HARQ and encode tests (``dv/tb/tb_harq.mk``, ``dv/tb/tb_encode.mk``)
+run on the default configuration, built as ``build/tb_full_lanes32`` and
+``build/tb_full_lanes384`` with ``ENCODER_EN``, ``HARQ_EN`` and ``RETRY_EN``
+set. These builds program HARQ_BASE to 0xFFF8_0000 and HARQ_STRIDE to
+0x1_A9C0 at start, so process addresses cross the 4 GB line. Their tests
+read CAPABILITY and fail while it does not report the feature they test.
+``tb_harq_none`` and ``tb_encode_none`` run on ``build/tb_lanes32``, which
+has neither unit.
+
 Vectors come from the bit-true model. The case set
 (``dv/tests/cases/lanes32.vec``, ``large.vec``, ``encode.vec``) is made by
 ``make model-cases``, the bulk set (``random_lanes32.vec``, ``multiblock.vec``,
-``throughput.vec`` and others) by ``make vectors``. The test targets depend
-on these targets.
+``throughput.vec`` and others) by ``make vectors``, the HARQ set
+(``harq.vec``, ``harq_large.vec``) by ``make harq-cases`` and the encode set
+(``encode_cases.vec``, ``encode_large.vec``, ``encode_loop.vec``) by ``make
+encode-cases``. The test targets depend on these targets. A HARQ job of the
+HARQ set carries ``exp_harq`` lines, the model's soft buffer after the job
+(Ncb bytes per block, blocks in order). The HARQ tests find their cases by
+process number: 1 (one RV twice), 2 (RV 0 then RV 2), 3 and 4 (first
+transmission with RV 2 and RV 3), 5 (saturated), 6 (limited buffer), 7
+(maximum filler), 8 (Zc 2), 10 and 11 (ownership), 40 (three blocks). In
+pairs 1, 2 and 7 the first transmission fails and the combination passes.
 
 Tests
 -----
@@ -308,6 +327,96 @@ Tests
      - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. The figure does not fail the test.
      -
      - R8, throughput target
+   * - ``tb_harq_combine``
+     - full 32
+     - Processes 1 and 2 in two rings with a decode job, random ready and latency on both masters, then the pairs again on process 101 in one ring and on process 65,535 from two rings.
+     - first transmission fails, combination passes
+     - HARQ combining, RV 0 then RV 2
+   * - ``tb_harq_rv_mid``
+     - full 32
+     - First transmissions with RV 2 and RV 3, then again over soft buffers that hold the other job's values. No HARQ read burst at all.
+     - RV starting mid-buffer on an empty soft buffer
+     - first transmission skips the read
+   * - ``tb_harq_corners``
+     - full 32
+     - Pairs on processes 5 to 8: saturated LLRs with about six copies per position combined into saturation, limited buffer (RV 0 then 3), maximum filler (filler stored as +127), Zc 2. Then HARQ_STRIDE below C S gives a descriptor error and no HARQ burst.
+     - all-saturated LLRs, maximum filler, smallest lifting size
+     - HARQ corner cases
+   * - ``tb_harq_lock``
+     - full 32
+     - With HARQ write responses 3,000 to 4,000 cycles late, a first transmission and its combining job in one ring, and again in two rings, each with a job on another process in a third ring. The combining job's first read must come after the response of every earlier write to the process, and after every line of its blocks was written, and the other job's first HARQ write must come before that read.
+     - held process, other process passes
+     - HARQ ownership, ordering of two jobs on one process
+   * - ``tb_harq_abort``
+     - full 32
+     - Abort of a first transmission on process 20 while its write-back is open, with a combining job queued behind it (HARQ invalid, no data moved, HARQ_INVALID set on the aborted job). A first transmission clears the entry and a combination decodes. Abort on process 21 while the LLRs are read and before any HARQ write, a combining job completing HARQ invalid, HARQ_INV_CLEAR, and a combination over a soft buffer loaded by the testbench.
+     - abort in write-back, abort before the first HARQ write
+     - R2, R12, abort while HARQ write-back is in flight
+   * - ``tb_harq_inv_full``
+     - full 32
+     - Nine first transmissions killed by LLR read errors on processes 30 to 38. After eight the table is full, the ninth completion waits with GLOBAL_ERROR bit 1, IRQ_STATUS.HARQ_INV_FULL and ``irq`` set, and is written after one HARQ_INV_CLEAR. Both bits clear by W1C, and a clear of an absent process changes nothing.
+     - full invalid-process table
+     - R12 (read error before any HARQ write), table full
+   * - ``tb_harq_bus_error``
+     - full 32
+     - SLVERR on the first HARQ write of a first transmission and DECERR on the HARQ read of a combining job, each beside a HARQ job on another process and a decode job. The failing job completes with bus error, C blocks and HARQ_INVALID, its process enters the table, and the others match the model.
+     - error on HARQ IDs 0 and 1
+     - an error fails only its own job
+   * - ``tb_harq_reset``
+     - full 32
+     - Reset while a HARQ write burst is half done, with the memory model ports reset too, reset values and an access in the first cycle after reset, no burst for 500 cycles, then HARQ jobs on the same processes match the model.
+     - reset inside a HARQ write burst
+     - R3 on the HARQ master
+   * - ``tb_harq_multiblock``
+     - full 384
+     - Process 40 (three blocks, RV 0 then RV 2) and its first transmission again on process 41, random ready and latency on both masters.
+     - several blocks in one soft buffer
+     - block offsets r S
+   * - ``tb_harq_none``
+     - 32
+     - Every job of ``harq.vec`` completes unsupported, every data write burst has ID 7, and the HARQ master stays idle.
+     -
+     - HARQ left out of the build
+   * - ``tb_encode_cases``
+     - full 32
+     - Every job of ``encode.vec``, ``encode_cases.vec`` and ``random_lanes32_encode.vec`` (every RV with maximum filler, every Qm with G not a multiple of 8, three layers, limited buffer on every RV, Zc 2), input and output at byte offsets 0, 1, 17, 33, 62 and 63, compared bit for bit. Blocks above ``LANES`` end with a descriptor error.
+     - G not a multiple of 8, unaligned start and end
+     - encoder and rate matcher
+   * - ``tb_encode_mixed``
+     - full 32
+     - The encode cases and the usable decode cases shuffled, every other job on ring 0 and the rest over random rings, ready at 60 percent and latency up to 48 on both masters.
+     - encode and decode in one ring
+     - mixed traffic
+   * - ``tb_encode_loop``
+     - full 32
+     - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.
+     - encoder output decoded
+     - end-to-end consistency
+   * - ``tb_encode_abort``
+     - full 32
+     - SLVERR on a payload read (ID 3), DECERR on a coded write (ID 5), an abort while the payload is read and one while coded bits are written, each with encode and decode jobs behind it that must match the model.
+     - error on IDs 3 and 5
+     - an error fails only its own job, abort of an encode
+   * - ``tb_encode_reset``
+     - full 32
+     - Reset while a coded write is open, reset values, no burst for 500 cycles, then encode jobs match the model.
+     - reset during an encode
+     - R3 on the encode path
+   * - ``tb_encode_large``
+     - full 384
+     - Every job of ``encode_large.vec`` (A of 3,824 with CRC16 and 3,840 with CRC24A, several blocks on both base graphs), ``encode.vec``, ``multiblock_encode.vec`` and ``random_encode.vec``.
+     -
+     - large lifting sizes
+   * - ``tb_encode_throughput``
+     - full 384
+     - Eight BG1 Zc 384 encodes of G = 25,344 posted together. Coded bits per cycle between the first and last record response must be at least 32.
+     -
+     - encoder throughput
+   * - ``tb_encode_none``
+     - 32
+     - Every job of ``encode.vec`` and ``encode_cases.vec`` completes unsupported and every data write burst has ID 7.
+     -
+     - encoder left out of the build
 
 Coverage of findings
 --------------------
@@ -320,7 +429,7 @@ Coverage of findings
    * - R1
      - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock``
    * - R2
-     - not covered, because the build under test has no HARQ combiner
+     - ``tb_harq_abort`` (written, fails until the HARQ combiner is integrated)
    * - R3
      - ``tb_quiesce_reset``, ``tb_reset_traffic``
    * - R4
@@ -340,12 +449,13 @@ Coverage of findings
    * - R11
      - ``tb_corner_csi``; fill time is printed by the vector tests but no vector has E of 25,344 or 64,000
    * - R12
-     - not covered, because the build under test has no HARQ combiner; the planned case is a first transmission whose first LLR read fails before any HARQ write, followed by a combining job on the same process, which must complete as HARQ invalid
+     - ``tb_harq_abort``, ``tb_harq_inv_full`` (written, fail until the HARQ combiner is integrated)
    * - R13
      - partly: aborts name sequence numbers throughout ``tb_abort`` and ``tb_abort_race``; the planned case aborts a completed job after software has posted a new job at the same ring index, which must be refused
    * - R14
      - ``tb_cases`` and the corner vectors whose highest received column lies below the last parity column
 
 The requirement's corner case of an abort while HARQ write-back is in flight
-needs the HARQ combiner and has no test in this build. A redundancy version
-starting mid-buffer is tested without a soft buffer.
+is ``tb_harq_abort``. A redundancy version starting mid-buffer is tested
+without a soft buffer in ``tb_corner_rv_mid`` and on an empty soft buffer in
+``tb_harq_rv_mid``.
