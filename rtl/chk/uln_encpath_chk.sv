@@ -171,8 +171,10 @@ module uln_encpath_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       run_valid |-> run_qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
 
-  // nothing leaves while in reset
+  // no transfer is taken in reset, and none is offered in the cycle after a reset cycle
+  assert property (@(posedge clk) !rst_n |-> !blk_ready);
+
   assert property (@(posedge clk)
-      !rst_n |=> !rst_n || (!rd_req_valid && !wr_req_valid && !wr_dat_valid && !done_valid));
+      !rst_n |=> !rd_req_valid && !wr_req_valid && !wr_dat_valid && !done_valid);
 
 endmodule

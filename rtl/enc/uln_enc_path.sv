@@ -36,7 +36,7 @@ module uln_enc_path
   logic token_room;
   logic token_push;
 
-  assign blk.ready = !hold_valid;
+  assign blk.ready = rst_n && !hold_valid;
   assign blk_first = (blk.kind == TOK_BLOCK) && !job_open;
   assign blk_read = blk_first && !kill[blk.slot];
 

@@ -83,7 +83,7 @@ package uln_rm_pkg;
     logic [OUT_BITS-1:0] bits;
   } rm_chunk_t;
 
-  // coded-bit beat, byte 0 of the job's stream position in lane 0
+  // coded-bit beat in byte lanes, or a job end
   typedef struct packed {
     logic job_end;
     logic [SLOT_W-1:0] slot;

@@ -24,6 +24,7 @@ module uln_rm_setup
     S_SYMBOLS,
     S_STEP,
     S_STREAM,
+    S_WRAP,
     S_POSITION,
     S_COLUMN,
     S_DONE
@@ -46,6 +47,7 @@ module uln_rm_setup
   logic [N_W-1:0] step;
   logic [N_W-1:0] start;
   logic [N_W:0] start_sum;
+  logic [N_W-1:0] filler_shift;
   logic [N_W-1:0] position;
   logic [STREAM_W-1:0] stream;
 
@@ -93,7 +95,6 @@ module uln_rm_setup
   end
 
   assign entry_ready = (state == S_IDLE) && !ctx_valid;
-  assign start_sum   = {1'b0, start} + {1'b0, step};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,7 +126,8 @@ module uln_rm_setup
         S_START: state <= S_SYMBOLS;
         S_SYMBOLS: if (div_done) state <= S_STEP;
         S_STEP: if (div_done) state <= S_POSITION;
-        S_STREAM: state <= S_POSITION;
+        S_STREAM: state <= S_WRAP;
+        S_WRAP: state <= S_POSITION;
         S_POSITION: state <= S_COLUMN;
         S_COLUMN: begin
           if (div_done) begin
@@ -190,6 +192,7 @@ module uln_rm_setup
       // first non-filler position at or after k0, counted without filler
       S_START: begin
         ring <= ncb - filler_count;
+        filler_shift <= filler_count + two_zc;
         ctx.ring <= ncb - filler_count;
         ctx.filler <= filler;
         ctx.filler_start <= filler_start;
@@ -208,11 +211,15 @@ module uln_rm_setup
 
       S_STREAM: begin
         stream <= stream + 1'b1;
-        start  <= (start_sum >= {1'b0, ring}) ? N_W'(start_sum - {1'b0, ring}) : N_W'(start_sum);
+        start_sum <= {1'b0, start} + {1'b0, step};
+      end
+
+      S_WRAP: begin
+        start <= (start_sum >= {1'b0, ring}) ? N_W'(start_sum - {1'b0, ring}) : N_W'(start_sum);
       end
 
       S_POSITION: begin
-        position <= start + ((filler && start >= filler_start) ? filler_count : '0) + two_zc;
+        position <= start + ((filler && start >= filler_start) ? filler_shift : two_zc);
         ctx.cursor[stream].event_room <= (filler && start < filler_start) ?
             filler_start - start : ring - start;
         ctx.cursor[stream].event_wrap <= !(filler && start < filler_start);

@@ -539,8 +539,8 @@ module uln_tb_segment
     end
   end
 
-  // CB CRC over chunks realigned so the block's info bits end on a chunk boundary; the
-  // leading zeros of the first chunk leave a zero register unchanged
+  // CB CRC over the chunks shifted so that the block's info bits end on a chunk boundary.
+  // The zeros shifted in ahead of the first chunk leave the zero register unchanged.
   logic crc_feed_valid;
   logic crc_feed_first;
   logic crc_feed_last;

@@ -438,8 +438,7 @@ module tb_encpath #(
       job_if.valid = 1'b1;
       job_if.slot  = SLOT_W'(slot);
       job_if.job   = slot_job[slot];
-      while (!job_if.ready) @(negedge clk);
-      @(negedge clk);
+      do @(negedge clk); while (!job_taken);
       job_if.valid = 1'b0;
       return;
     end
@@ -459,8 +458,16 @@ module tb_encpath #(
     end
   endtask
 
-  // tokens change on the falling edge, and ready is a register, so the value seen there holds
-  // through the next rising edge
+  // tokens change on the falling edge, and a transfer is seen through the flag sampled at the
+  // rising edge, so a ready that changes with rst_n in the same step cannot be misread
+  logic token_taken;
+  logic job_taken;
+
+  always @(posedge clk) begin
+    token_taken <= tb_blk.valid && tb_blk.ready;
+    job_taken   <= job_if.valid && job_if.ready;
+  end
+
   task automatic send_token(input uln_tok_kind_e kind, input int slot,
                             input uln_blk_params_t params, input logic [7:0] end_status,
                             input bit now);
@@ -470,8 +477,7 @@ module tb_encpath #(
     tb_blk.slot = SLOT_W'(slot);
     tb_blk.params = params;
     tb_blk.end_status = end_status;
-    while (!tb_blk.ready) @(negedge clk);
-    @(negedge clk);
+    do @(negedge clk); while (!token_taken);
     tb_blk.valid = 1'b0;
   endtask
 
@@ -696,8 +702,14 @@ module tb_encpath #(
         rst_n = 1'b1;
         for (int k = 0; k < num_cases; k++) begin
           if (cases[k].phase == PHASE_AFTER_RESET) begin
-            run_job(k, 1'b1);
+            automatic int kk = k;
+            fork
+              run_job(kk, 1'b1);
+            join_none
             expected++;
+            @(negedge clk);
+            if (!SEG_CALC && !token_taken)
+              fail("the first token after reset was not taken at once");
           end
         end
       end
