@@ -25,7 +25,7 @@ that covers the fix, or says what is still missing.
      - A first transmission on process 5 is aborted halfway through its write-back while a combining job on process 5 waits. The combining job is dispatched on release and mixes two transport blocks.
      - high
      - Invalid-process table in the HARQ lock. A combining job on an entered process completes as HARQ invalid.
-     - not built yet (HARQ combiner)
+     - ``fe_unit`` (aborted holder with a combining job queued, then a clearing first transmission), ``formal_harq_lock``; the top-level abort during write-back waits for the HARQ combiner
    * - R3
      - Reset falls after 20 of 64 W beats. The interconnect waits for 44 beats and stale responses return under reused IDs after reset.
      - high
@@ -75,7 +75,7 @@ that covers the fix, or says what is still missing.
      - A first transmission on a process that holds an older transport block fails its first LLR read before any HARQ write. The process is not marked invalid and a later combining job adds the old soft bits.
      - high
      - Any HARQ job that ends without a successful response to every HARQ write enters its process in the invalid-process table, even with no write issued. A first transmission clears an entry only when it completes with every write successful.
-     - not built yet (HARQ combiner); rule in the interface specification
+     - ``fe_unit`` (bus error and aborts before dispatch enter the process, a first transmission clears only at completion); the top-level case waits for the HARQ combiner
    * - R13
      - An abort names queue 2, index 5. The job there has just completed and software has posted a new job at index 5, so the abort becomes pending and kills the new job.
      - medium

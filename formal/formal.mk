@@ -30,6 +30,8 @@ FORMAL_SBY_fe_content := fe_records
 FORMAL_TASKS_fe_content := content
 FORMAL_SBY_fe_progress := fe_progress
 FORMAL_TASKS_fe_progress := bmc
+FORMAL_SBY_harq_lock := harq_lock
+FORMAL_TASKS_harq_lock := prove
 
 # a test must finish within two minutes, the rest run under make formal only
 FORMAL_TEST_LIMIT := 120
@@ -37,6 +39,7 @@ FORMAL_LONG_LIMIT := 1200
 FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_entry fe_handoff fe_owner \
   fe_ring fe_content fe_progress
 FORMAL_ONLY := fe_slot fe_posted
+FORMAL_TESTS += harq_lock
 FORMAL_ALL := $(FORMAL_TESTS) $(FORMAL_ONLY)
 $(foreach proof,$(FORMAL_TESTS),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_TEST_LIMIT)))
 $(foreach proof,$(FORMAL_ONLY),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_LONG_LIMIT)))

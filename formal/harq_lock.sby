@@ -1,0 +1,32 @@
+[tasks]
+prove
+
+[options]
+mode prove
+aigsmt none
+
+[engines]
+# pdr -l did not finish its second frame in ten minutes on this model, plain pdr proves it in seconds
+abc pdr
+
+[script]
+read_slang --top uln_formal_harq_lock uln_pkg.sv uln_job_if.sv uln_job_done_if.sv uln_job_table.sv uln_harq_lock.sv uln_formal_harq_lock.sv
+prep -top uln_formal_harq_lock
+# the slot and table arrays are written in loops and come out as memories with many write ports
+memory_map -formal
+opt -keepdc -fast
+# the job words are split by use and everything outside the cone of the checks is removed, which
+# leaves pdr a few hundred flip-flops instead of the whole descriptor store
+splitcells
+opt_clean
+select -set checked t:$check %ci*
+delete t:* @checked %d
+opt_clean
+
+[files]
+rtl/uln_pkg.sv
+rtl/if/uln_job_if.sv
+rtl/if/uln_job_done_if.sv
+rtl/fe/uln_job_table.sv
+rtl/fe/uln_harq_lock.sv
+formal/uln_formal_harq_lock.sv
