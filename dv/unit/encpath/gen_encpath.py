@@ -57,6 +57,8 @@ CASES = [
     Case("bg2_lbrm_multiblock_qm4_rv2", bg=2, tbs=9000, g=9600, qm=4, rv=2, lbrm=1,
          tbs_lbrm=6000),
     Case("bg1_two_layers_qm4", bg=1, tbs=3000, g=4008, qm=4, rv=0, layers=2),
+    Case("tb_crc16_past_last_beat", bg=2, tbs=504, g=1500, qm=2, rv=2),
+    Case("tb_crc24a_past_last_beat", bg=1, tbs=4592, g=9000, qm=4, rv=3),
     Case("refused_job", bg=1, tbs=1000, g=3000, qm=2, end_status=ST_DESC_ERROR),
     Case("kill_mid_job", bg=1, tbs=24000, g=60000, qm=2, rv=0, kill_cycle=1500),
     Case("after_kill", bg=2, tbs=1600, g=3333, qm=1, rv=3),
