@@ -210,13 +210,7 @@ module uln_harq_lock
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_count <= '0;
-    end else begin
-      entry_count <= 4'($countones(entry_valid));
-    end
-  end
+  assign entry_count = 4'($countones(entry_valid));
 
   // per-slot view of the table, kept in step with it
   always_comb begin

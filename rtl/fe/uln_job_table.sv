@@ -161,8 +161,8 @@ module uln_job_table
 
   assign copy_aborted = copy_valid && |copy_hit;
 
-  // oldest job that may start; a job waits behind an older job of its own queue and while its
-  // HARQ process is held, and other queues pass it
+  // oldest job that may start. A job waits behind older jobs of its own queue and while its HARQ
+  // process is held, and jobs of other queues pass it.
   always_comb begin
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
       waiting[j] = held[j] && !dispatched[j] && !killed[j] && !rejected[j];
@@ -171,7 +171,8 @@ module uln_job_table
       end
     end
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      startable[j] = waiting[j] && dispatch_allow[j] && ((ahead[j] & waiting & same_queue[j]) == '0);
+      startable[j] = waiting[j] && dispatch_allow[j]
+          && ((ahead[j] & waiting & same_queue[j]) == '0);
     end
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
       oldest[j] = startable[j] && ((ahead[j] & startable) == '0);

@@ -94,8 +94,9 @@ module uln_ring_fetch
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       not_empty[q] = (issue_index[q] != ring_prod[q]);
-      arb_request[q] = not_empty[q] && ring_enable[q] && !fetch_error[q] && !drop[q] && !queue_hold[q]
-          && ctrl_enable && !ctrl_quiesce && issue_idle && slot_available && ticket_ready;
+      arb_request[q] = not_empty[q] && ring_enable[q] && !fetch_error[q] && !drop[q]
+          && !queue_hold[q] && ctrl_enable && !ctrl_quiesce && issue_idle && slot_available
+          && ticket_ready;
     end
   end
 

@@ -639,7 +639,8 @@ module uln_job_fe_tb;
       end
       default: begin
         if (w[1][15:8] != (expected[i].kind == K_KILL_BUS ? ST_BUS_ERROR : ST_ABORTED)
-            || w[2][23:16] != r.blocks || w[2][31:24] != 0 || w[3] != {30'h0, expected[i].harq, 1'b0}
+            || w[2][23:16] != r.blocks || w[2][31:24] != 0
+            || w[3] != {30'h0, expected[i].harq, 1'b0}
             || w[4] != 0) begin
           fail($sformatf(
                "killed job of queue %0d seq %0d: %h %h %h %h", q, seq, w[1], w[2], w[3], w[4]));
@@ -947,6 +948,7 @@ module uln_job_fe_tb;
   int first;
   int second;
   int third;
+  int cons;
   int pointer;
   int used;
 
@@ -1248,10 +1250,13 @@ module uln_job_fe_tb;
       post_harq(0, 5, 1'b1, 8'h04);
       wait_cycles(150);
       post_harq(0, 5, 1'b0);
+      wait_cycles(200);
+      cons = ring_prod[0];
       post(0, 1, 8'h00);
       post_harq(1, 6, 1'b0);
       post_harq(2, 5, 1'b0);
       wait_cycles(500);
+      expect_reg(RING + R_CONS, cons, "CONS of a ring whose job waits for its process");
       if (!was_dispatched(0, first)) fail("holder on process 5 not dispatched");
       if (was_dispatched(0, first + 1)) fail("job on held process 5 dispatched in the same queue");
       if (was_dispatched(0, first + 2)) fail("job passed the waiting job of its own queue");
