@@ -126,7 +126,7 @@ module uln_enc_pack
         end
         M_PARTIAL: begin
           new_bits = acc;
-          new_bytes = BEAT_COUNT_W'((32'(s_fill) + 7) / 8);
+          new_bytes = BEAT_COUNT_W'((32'(s_fill) + 7) >> 3);
           hold_new = !held_valid || (beat_room && group_room);
           push = held_valid && hold_new;
           push_last = (group_index == GROUP_W'(GROUP_BEATS - 1));
