@@ -152,8 +152,8 @@ Encode path
 Encode jobs leave the segmentation unit on a token stream of their own and
 pass through one in-order pipeline. The payload read of a job is issued when
 its first block token arrives. The payload beats pass the TB CRC, half a beat
-per cycle, and the CRC bytes are placed after the last payload byte, so a
-two-beat window holds the B bits of the TB stream.
+per cycle, and the CRC bytes are placed after the last payload byte. The
+segmenter reads the resulting B-bit TB stream through a two-beat window.
 
 The segmenter cuts each block from the window in 64-bit chunks: the block's
 share of the TB stream (K' - 24 bits, or B when C is 1), then the CB CRC, then
