@@ -280,6 +280,7 @@
     uln_tb_job jobs[$];
     longint unsigned ends[$];
     int count = 8;
+    int unsigned failures;
     real rate;
     encode_vectors({cases_dir, "/encode_large.vec"}, list);
     foreach (list[i]) if (list[i].get("tbs") == 8424 && list[i].get("bg2") == 0) vec = list[i];
@@ -291,7 +292,14 @@
       env.post(jobs[$], i == count - 1);
     end
     set_enable(1);
+    failures = env.failures;
     env.drain(2_000_000, "encode throughput");
+
+    // a rate taken over jobs that ended wrong means nothing
+    if (env.failures != failures) begin
+      env.fail("encoder throughput not measured, because the encodes did not match the model");
+      return;
+    end
     foreach (jobs[i]) ends.push_back(env.record_response(cpl_slot(jobs[i]), jobs[i].post_cycle));
     ends.sort();
     rate = real'(vec.get("g") * (count - 1)) / real'(ends[count-1] - ends[0]);
