@@ -119,8 +119,20 @@ or a weakness, with its reason.
 
 - Encoder and rate matcher not built: encode jobs complete as unsupported.
 - HARQ combiner and HARQ lock not built: HARQ jobs complete as unsupported,
-  the HARQ master is held idle, and the invalid-process rules (design review
-  R2, R12) and the abort-during-write-back corner case have no test.
+  the HARQ master is held idle, and the tests of the invalid-process rules
+  (design review R2, R12) and of the abort-during-write-back corner case
+  (`tb_harq_abort`, `tb_harq_inv_full`) fail.
+- The HARQ tests (`tb_harq_*` but `tb_harq_none`) and the encode tests
+  (`tb_encode_*` but `tb_encode_none`) run on the default build and fail
+  while the combiner and the encoder are not integrated at the top level,
+  because their jobs complete unsupported and CAPABILITY reports neither
+  unit. They are listed in `dv/known_failing.txt`.
+- The record of a combining job refused as HARQ invalid is not checked for
+  its HARQ_INVALID flag, because the interface does not say whether it is
+  set.
+- The HARQ address check counts every posted HARQ job without a record as
+  owning its process, so an access to the process of a job still waiting
+  for dispatch is not flagged.
 - Only one decoder core is instantiated. The sequencer is written for two
   (``seg_chain_unit`` runs it with two), but the top level and CAPABILITY
   have one.
