@@ -63,7 +63,19 @@ module uln_encpath_chk
     input logic tok_push,
     input logic tok_room,
     input logic [3:0] run_qm,
-    input logic run_valid
+    input logic run_valid,
+
+    // internal stages
+    input logic ctx_valid,
+    input logic ctx_ready,
+    input logic [SLOT_W-1:0] ctx_head_slot,
+    input logic [BLOCK_W-1:0] ctx_head_block,
+    input logic chunk_valid,
+    input logic chunk_ready,
+    input logic [9:0] chunk_len,
+    input logic chunk_job_end,
+    input logic [9:0] window_pos,
+    input logic [8:0] pack_fill
 );
 
   // handshakes hold their payload until taken
@@ -170,6 +182,28 @@ module uln_encpath_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       run_valid |-> run_qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
+
+  // internal stages hold their output until taken, and positions stay inside their beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && !ctx_ready |=> ctx_valid && $stable(
+      ctx_head_slot
+  ) && $stable(
+      ctx_head_block
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_valid && !chunk_ready |=> chunk_valid && $stable(
+      chunk_len
+  ) && $stable(
+      chunk_job_end
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_valid && !chunk_job_end |-> chunk_len != '0 && 32'(chunk_len) <= 32'(AXI_DATA_W));
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(window_pos) < 32'(AXI_DATA_W));
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pack_fill) < 32'(AXI_DATA_W));
 
   // no transfer is taken in reset, and none is offered in the cycle after a reset cycle
   assert property (@(posedge clk) !rst_n |-> !blk_ready);

@@ -48,5 +48,15 @@ bind uln_enc_path uln_encpath_chk #(
     .tok_push(token_push),
     .tok_room(token_room),
     .run_qm(run.qm),
-    .run_valid(run_valid && !run.job_end)
+    .run_valid(run_valid && !run.job_end),
+    .ctx_valid(ctx_valid),
+    .ctx_ready(ctx_ready),
+    .ctx_head_slot(ctx.slot),
+    .ctx_head_block(ctx.block),
+    .chunk_valid(chunk_valid),
+    .chunk_ready(chunk_ready),
+    .chunk_len(10'(chunk.len)),
+    .chunk_job_end(chunk.job_end),
+    .window_pos(10'(u_segment.pos)),
+    .pack_fill(9'(u_pack.fill))
 );
