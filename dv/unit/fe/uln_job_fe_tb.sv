@@ -542,8 +542,8 @@ module uln_job_fe_tb;
     return 32'hA000_0000 + 32'(q) * 32'h0100_0000 + 32'(seq) * 32'h100 + 32'(flags);
   endfunction
 
-  // write descriptors and advance PROD once; word 0 and the process number are given for HARQ
-  // jobs, and the other words are filler that the front end does not read
+  // write descriptors and advance PROD once. HARQ jobs pass their word 0 and process number, and
+  // the other words are filler that the front end does not read.
   task automatic post(input int q, input int count, input logic [7:0] flags = 8'h00,
                       input kind_e kind = K_NORMAL, input logic [31:0] word0 = DESC_DECODE,
                       input int pid = -1);
@@ -1238,8 +1238,7 @@ module uln_job_fe_tb;
       drain();
     end
 
-    // HARQ jobs on one process: the later one waits for the earlier one's commit, in one queue and
-    // across queues, and jobs on other processes and other queues pass it
+    // two jobs on one HARQ process, in one queue and across queues
     dispatch_at.delete();
     commit_at.delete();
     reg_write(ARB_MODE, 0);
@@ -1313,8 +1312,7 @@ module uln_job_fe_tb;
     drain();
     if (!was_dispatched(3, second)) fail("combining job after the clearing transmission");
 
-    // a bus error before any HARQ write enters the process; a descriptor error leaves the entry
-    // and a decoded first transmission with a TB CRC failure clears it
+    // bus error before any HARQ write, then a descriptor error and a TB CRC failure
     first = ring_seq[4];
     post_harq(4, 7, 1'b1, 8'h04, K_KILL_BUS);
     wait_cycles(200);
