@@ -111,7 +111,7 @@ module uln_top
   // the combiner and the encode path are wired but not yet finished, so the front end and the
   // segmentation unit still refuse their jobs
   localparam bit HARQ_READY = 1'b1;
-  localparam bit ENCODER_READY = 1'b0;
+  localparam bit ENCODER_READY = 1'b1;
 
   // data master clients: reads fetch, llr, csi, transport block; writes payload, coded bits,
   // reports, completions
