@@ -108,11 +108,6 @@ module uln_top
   localparam int unsigned DATA_RD_CLIENTS = 4;
   localparam int unsigned DATA_WR_CLIENTS = 4;
 
-  // the combiner and the encode path are wired but not yet finished, so the front end and the
-  // segmentation unit still refuse their jobs
-  localparam bit HARQ_READY = 1'b1;
-  localparam bit ENCODER_READY = 1'b1;
-
   // data master clients: reads fetch, llr, csi, transport block; writes payload, coded bits,
   // reports, completions
   localparam int unsigned RD_FETCH = 0;
@@ -163,8 +158,8 @@ module uln_top
   uln_job_fe #(
       .JOB_SLOTS(JOB_SLOTS),
       .LANES(LANES),
-      .ENCODER_EN(ENCODER_EN && ENCODER_READY),
-      .HARQ_EN(HARQ_EN && HARQ_READY),
+      .ENCODER_EN(ENCODER_EN),
+      .HARQ_EN(HARQ_EN),
       .RETRY_EN(RETRY_EN),
       .NUM_CORES(NUM_CORES)
   ) u_fe (
@@ -263,8 +258,8 @@ module uln_top
   // segmentation and parameters
   uln_seg_calc #(
       .LANES(LANES),
-      .ENCODER_EN(ENCODER_EN && ENCODER_READY),
-      .HARQ_EN(HARQ_EN && HARQ_READY),
+      .ENCODER_EN(ENCODER_EN),
+      .HARQ_EN(HARQ_EN),
       .RETRY_EN(RETRY_EN)
   ) u_seg (
       .clk(clk),
