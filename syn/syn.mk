@@ -1,0 +1,39 @@
+# timed synthesis in the OpenROAD flow (asap7)
+
+FLOW_HOME ?= /opt/orfs/flow
+SYN_CORE_LANES ?= 32
+SYN_THREADS ?= 2
+
+# the flow gets a clean make environment so that this project's variables do not leak into it
+ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(SYN_THREADS) \
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+define syn_run
+	@mkdir -p $(abspath $(BUILD))/flow
+	$(ORFS) WORK_HOME=$(abspath $(BUILD))/flow $(1) synth
+	$(ORFS) WORK_HOME=$(abspath $(BUILD))/flow $(1) run RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl \
+		RUN_LOG_NAME_STEM=uln_synth_report > $(abspath $(BUILD))/flow/$(2).log
+	@grep -A1000 "^== cells" $(abspath $(BUILD))/flow/reports/asap7/$(2)/base/uln_synth.rpt
+	@grep -qx "setup met" $(abspath $(BUILD))/flow/reports/asap7/$(2)/base/uln_synth.rpt
+endef
+
+.PHONY: synth synth-core
+synth:
+	$(call syn_run,DESIGN_NAME=uln_top ULN_LANES=384,uln_top)
+
+synth-core:
+	$(call syn_run,DESIGN_NAME=uln_core_top DESIGN_NICKNAME=uln_core_top_$(SYN_CORE_LANES) \
+		ULN_LANES=$(SYN_CORE_LANES),uln_core_top_$(SYN_CORE_LANES))
+
+# the full top with both cores as black boxes, for when the two-core build does not fit the machine
+.PHONY: synth-top-rest
+synth-top-rest:
+	$(call syn_run,DESIGN_NAME=uln_top DESIGN_NICKNAME=uln_top_rest ULN_LANES=384 \
+		SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cores.tcl,uln_top_rest)
+
+# decode_one on the macro branch of the RAM wrappers, with the macro models in syn/models
+.PHONY: run-tb_ram_macros
+run-tb_ram_macros:
+	$(MAKE) --no-print-directory BUILD=$(BUILD)/ram_macros \
+		VFLAGS="$(filter-out --Mdir,$(VFLAGS)) +define+SYNTHESIS $(wildcard syn/models/*.sv) --Mdir" \
+		run-tb_decode_one
