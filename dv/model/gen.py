@@ -319,28 +319,48 @@ def build_cases(vs):
         vs.encode(enc, job, 200 + salt)
 
 
-def random_job(rng, max_zc):
+def random_job(rng, max_zc, index=None):
+    # with an index, the base graph, lifting-size set, RV, Qm and each feature take turns, so every
+    # one of them appears in a set of 40 jobs or more
     J = jobmodel.Job
-    while True:
-        bg2 = int(rng.integers(0, 2))
-        tbs = 8 * int(rng.integers(3, 2000 if max_zc > 32 else 90))
+    turn = index if index is not None else int(rng.integers(0, 1 << 16))
+    bg2 = (turn // 8) % 2 if index is not None else int(rng.integers(0, 2))
+    wanted_set = turn % 8
+    multi = index is not None and max_zc > 32 and turn % 4 == 0
+    top = 4000 if multi else (2000 if max_zc > 32 else 90)
+    for attempt in range(400):
+        tbs = 8 * int(rng.integers(3, top))
         seg = params.segment(tbs, 2 if bg2 else 1)
         if seg.zc > max_zc or seg.b % seg.c or seg.c > 4:
             continue
+        if index is not None and attempt < 300 and (seg.set_idx != wanted_set or (multi and seg.c < 2)):
+            continue
         break
-    qm = int(rng.choice([1, 2, 4, 6, 8]))
-    job = J(tbs=tbs, bg2=bg2, qm=qm, layers=int(rng.integers(1, 5)), rv=int(rng.integers(0, 4)),
-            early_term=int(rng.random() < 0.8), retry=int(rng.random() < 0.3), report=int(rng.random() < 0.7),
+    qm = [1, 2, 4, 6, 8][turn % 5] if index is not None else int(rng.choice([1, 2, 4, 6, 8]))
+    rv = turn % 4 if index is not None else int(rng.integers(0, 4))
+    if index is not None:
+        early_term, retry, csi = int(turn % 4 != 3), int(turn % 3 == 0), int(turn % 4 == 1)
+    else:
+        early_term, retry, csi = int(rng.random() < 0.8), int(rng.random() < 0.3), int(rng.random() < 0.25)
+    job = J(tbs=tbs, bg2=bg2, qm=qm, layers=int(rng.integers(1, 5)), rv=rv,
+            early_term=early_term, retry=retry, report=int(rng.random() < 0.7),
             max_iter=int(rng.choice([1, 2, 4, 8, 8, 8, 12, 63])), queue=int(rng.integers(0, 8)),
-            csi=int(rng.random() < 0.25))
-    if rng.random() < 0.2:
+            csi=csi)
+    if (index is not None and turn % 5 == 2) or (index is None and rng.random() < 0.2):
         job.lbrm = 1
         job.tbs_lbrm = int(tbs * rng.uniform(0.5, 3.0)) + 8
+        # descriptor validation refuses an Ncb that ends inside the filler range
+        for _ in range(20):
+            limited = params.segment(tbs, job.bg, 1, job.tbs_lbrm)
+            if params.descriptor_error(limited, limited.c << 20, 1, 1) is None:
+                break
+            job.tbs_lbrm = int(tbs * rng.uniform(1.0, 3.0)) + 8
     if rng.random() < 0.2:
         job.offset_override, job.offset = 1, int(rng.integers(0, 6))
     if rng.random() < 0.2:
         job.retry_offset_override, job.retry_offset = 1, int(rng.integers(0, 6))
-    sized(job, float(rng.uniform(0.08, 0.9)))
+    repeat = index is not None and turn % 6 == 3
+    sized(job, float(rng.uniform(0.06, 0.15) if repeat else rng.uniform(0.08, 0.9)))
     return job
 
 
@@ -349,13 +369,26 @@ def build_bulk(vs):
     for name, max_zc, count, salt0 in (("random_lanes32", 32, 60, 0), ("random", 384, 40, 1000)):
         rng = vs.rng(salt0)
         for index in range(count):
-            job = random_job(rng, max_zc)
+            job = random_job(rng, max_zc, index)
             kind = "fading_csi" if job.csi else str(rng.choice(["awgn", "awgn", "fading_nocsi"]))
             rate = params.segment(job.tbs, job.bg).b / job.g
             snr = float(10 * np.log10(max(rate, 0.05)) + rng.uniform(0.0, 6.0) + (5 if "fading" in kind else 0))
             if rng.random() < 0.2:
                 job.harq, job.harq_first, job.harq_pid = 1, 1, index
                 snr -= 2.0
+            seg = params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm)
+            if seg.c > 1 and index % 8 == 0 and not job.csi and not job.harq:
+                # block fading: the first block is received 8 dB below the rest, so it fails and is
+                # retried while the later blocks stop early on the other core
+                job.early_term, job.retry, job.max_iter = 1, 1, max(job.max_iter, 8)
+                block_rng = vs.rng(salt0 + 7000 + index)
+                payload = vs.payload(job, block_rng)
+                weak, _ = vs.llrs(job, payload, kind, snr - 5.0, block_rng)
+                strong, _ = vs.llrs(job, payload, kind, snr + 3.0, block_rng)
+                first = params.block_lengths(job.g, seg.c, job.qm, job.layers)[0]
+                vs.decode(f"{name}.vec", job, weak[:first] + strong[first:], blk=f"{name}.blk",
+                          rr=f"{name}.rr")
+                continue
             _, payload = vs.channel_decode(f"{name}.vec", job, kind, snr, salt0 + 1 + index,
                                            blk=f"{name}.blk", rr=f"{name}.rr")
             if job.harq:

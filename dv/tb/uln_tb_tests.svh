@@ -1303,8 +1303,10 @@ class uln_tb_tests;
       jobs.push_back(make_job(vec, 0, "throughput"));
       env.post(jobs[$], i == blocks - 1);
     end
+    watch_cores();
     set_enable(1);
     env.drain(2_000_000, "throughput");
+    stop_watch("throughput");
     foreach (jobs[i]) ends.push_back(env.record_response(cpl_slot(jobs[i]), jobs[i].post_cycle));
     ends.sort();
 
@@ -1328,8 +1330,30 @@ class uln_tb_tests;
       $display("throughput: the block reaches column %0d, so %0d of 46 layers are active", top,
                (top - 22 > 3 ? top - 22 : 3) + 1);
     end
-    if (per_core >= 2.5) $display("throughput: target met");
-    else $display("throughput: target NOT MET");
+
+    // each core from its own block starts, skipping its first block
+    for (int k = 0; k < env.cores; k++) begin
+      int  count = core_starts[k].size();
+      real core_block;
+      real core_bits;
+      if (count < 3) begin
+        env.fail($sformatf("throughput: core %0d started %0d blocks, too few to measure", k, count
+                 ));
+        continue;
+      end
+      core_block = real'(core_starts[k][count-1] - core_starts[k][0]) / real'(count - 1);
+      core_bits  = real'(vec.get("tbs")) / core_block;
+      $display(
+          "throughput: core %0d, %0d blocks, %.1f cycles per block, %.3f information bits per clock",
+          k, count, core_block, core_bits);
+      env.check(
+          core_bits >= 2.5, $sformatf(
+          "throughput: core %0d reaches %.3f information bits per clock, target 2.5", k, core_bits
+          ));
+    end
+    env.check(
+        per_core >= 2.5, $sformatf(
+        "throughput: %.3f information bits per clock per core at the top, target 2.5", per_core));
   endtask
 
   // kills of multi-block jobs with later jobs queued
