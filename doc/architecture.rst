@@ -3,11 +3,15 @@ Architecture
 
 Uelen-LDPC decodes and encodes 5G NR LDPC transport blocks. Software places
 descriptors in eight rings in system memory. The job front end fetches them
-into job slots, the segmentation unit derives the code parameters, and each
-code block passes in order through the input path, one of the decoder cores
-and the concatenator, which writes the payload and the per-block reports.
-The completion writer closes each job with a record in the completion ring.
-The whole subsystem runs on one clock with one synchronous reset.
+into job slots, holds each HARQ job until its process is free, and the
+segmentation unit derives the code parameters. On decode, each code block is
+loaded in order by the input path into a channel bank of one of the two
+decoder cores, combined there with its soft buffer when the job uses HARQ,
+and decoded. The concatenator writes the payload and the per-block reports in
+block order. On encode, each block passes through the segmenter, the encoder
+core and the rate matcher to the coded-bit output. The completion writer
+closes each job with a record in the completion ring. The whole subsystem
+runs on one clock with one synchronous reset.
 
 Units
 -----
@@ -19,8 +23,8 @@ Units
      - Modules
      - Function
    * - Job front end
-     - ``uln_job_fe``, ``uln_regs``, ``uln_ring_fetch``, ``uln_queue_arb``, ``uln_job_table``, ``uln_completion``, ``uln_irq_coalesce``
-     - registers, descriptor rings, strict and weighted arbitration, job slots, abort, kill, quiesce, completion ring, interrupt coalescing
+     - ``uln_job_fe``, ``uln_regs``, ``uln_ring_fetch``, ``uln_queue_arb``, ``uln_job_table``, ``uln_harq_lock``, ``uln_completion``, ``uln_irq_coalesce``
+     - registers, descriptor rings, strict and weighted arbitration, job slots, HARQ process lock and invalid-process table, abort, kill, quiesce, completion ring, interrupt coalescing
    * - Data mover
      - ``uln_dma_master``, ``uln_dma_rd``, ``uln_dma_wr``, ``uln_dma_client_arb``
      - one instance per AXI4 master, bursts split at 4 KB and 64 beats, up to 32 outstanding per direction, realignment, error capture per job slot
@@ -29,52 +33,118 @@ Units
      - descriptor validation and the parameters of every block, with one sequential divider
    * - Decode sequencer
      - ``uln_dec_seq``
-     - channel-bank allocation across cores, fill commands, core start, results in block order
+     - channel-bank allocation across the two cores, fill commands, core start, results in block order
    * - Input path
      - ``uln_input_path``, ``uln_llr_scale``, ``uln_rr_deinterleave``, ``uln_rr_deselect``, ``uln_rr_accum``
      - LLR scaling with CSI, de-interleaving, de-selection and repetition accumulation at 64 LLRs per cycle
+   * - HARQ combiner
+     - ``uln_harq_combine``, ``uln_harq_region``, ``uln_harq_reader``, ``uln_harq_pass``
+     - soft-buffer read ahead of the fill, saturating combine of each loaded bank column by column, write-back
    * - Decoder core
      - ``uln_dec_core``, ``uln_chan_mem``, ``uln_qc_shifter``, ``uln_cnu_min``, ``uln_cnu_upd`` and the scheduler, termination and unload modules
-     - layered offset min-sum over ``LANES`` lanes with hazard scoreboard, early termination, retry and CB CRC
+     - two instances, each a layered offset min-sum over ``LANES`` lanes with hazard scoreboard, early termination, retry and CB CRC
    * - Concatenator
      - ``uln_cb_concat``, ``uln_crc``
      - payload packing at any alignment, TB CRC check, report words, job result
    * - Encode path
-     - ``uln_enc_path``, ``uln_tb_segment``, ``uln_enc_core``, ``uln_rm_setup``, ``uln_rm_select``, ``uln_rm_interleave``, ``uln_enc_pack``
-     - payload read with TB CRC, segmentation with CB CRC and filler, QC encoding, bit selection, interleaving and coded-bit writes
+     - ``uln_enc_path``, ``uln_tb_segment``, ``uln_rm_setup``, ``uln_rm_select``, ``uln_rm_interleave``, ``uln_enc_pack``
+     - payload read with TB CRC, segmentation with CB CRC and filler, bit selection, interleaving and coded-bit writes
+   * - Encoder core
+     - ``uln_enc_core``, ``uln_enc_bank``, ``uln_enc_steps``
+     - QC encoding from a generated step program into a double-buffered column store
 
 The code table ``uln_code_rom_pkg`` is the only generated RTL. Its generator
 reads base graphs, lifting-size sets and shift coefficients from py3gpp and
 chooses the layer order and the per-layer column orders with a cycle-level
-simulation of the core pipeline.
+simulation of the core pipeline. It also writes the step program of the
+encoder core for both base graphs.
 
 Decode flow
 -----------
 
 1. The ring fetch unit reads one descriptor into a free job slot. The job is
-   dispatched to the segmentation unit, which validates it and emits one
-   token per block and a job-end token.
-2. The sequencer gives each block a free channel bank in a core and sends a
-   fill command to the input path with the block's LLR and CSI addresses.
+   dispatched to the segmentation unit once its HARQ process is free, and the
+   segmentation unit validates it and emits one token per block and a
+   job-end token.
+2. The sequencer gives each block a free channel bank in one of the cores and
+   sends a fill command with the block's LLR and CSI addresses. The command
+   passes the HARQ combiner on its way to the input path, and for a
+   combining block the combiner starts reading the soft buffer.
 3. The input path scales 64 LLRs per cycle, cuts the block into windows of
    64 symbols, emits one run per stream per window, maps runs to circular
    buffer positions and accumulates them into the bank column by column.
-4. When the bank is full the core decodes it. The other bank of the core can
-   be filled meanwhile.
-5. The concatenator reads the results in block order, writes the payload
+4. For a HARQ job the combiner then passes over the loaded bank, adds the
+   stored soft values, writes the result back to the soft buffer and reports
+   the bank loaded to the sequencer. For other jobs the input path's report
+   is passed on at once.
+5. The core decodes the bank. The other bank of the core can be filled
+   meanwhile.
+6. The concatenator reads the results in block order, writes the payload
    and the reports, checks the TB CRC and reports the job to the completion
    writer when every write has its response.
+
+Two decoder cores
+-----------------
+
+Both cores are fed by one input path and one HARQ combiner. The fill port
+of the input path and the combine port of the combiner fan out to both
+cores with a core select. A core acts only on accesses addressed to it and
+returns zero read data otherwise, and the read data of the two cores is
+ORed at the top level. In a channel bank the read and write ports are shared
+by the input path, the combiner and the core, which never address the same
+bank at the same time. The bound checker flags a clash, and the fill side
+wins it.
+
+The sequencer keeps the state of all four banks (free, filling, full,
+decoding). A block goes to a core with both banks free if there is one,
+otherwise to a core with one free bank, and ties are broken in turn. Each
+core starts its loaded banks in load order. An order queue of eight entries
+records the core of every block and every job end, so results leave for the
+concatenator in block order whichever core finishes first.
 
 Kill and flush
 --------------
 
 A kill (abort or bus error) never stops a stage. Reads always deliver the
-requested number of bytes, so a partial block still closes. The sequencer
-releases a killed job's filled banks without decoding, a core stops a killed
-block at the next layer boundary, and the concatenator drops the job's
-results without writing them. The job-end token reaches the concatenator
-after every block of the job, and the completion follows once the data
-mover has no transaction of the job outstanding.
+requested number of bytes, so a partial block still closes. The HARQ
+combiner stops its pass at the next column boundary, the sequencer releases
+a killed job's filled banks without decoding, a core stops a killed block at
+the next layer boundary, and the concatenator drops the job's results
+without writing them. The job-end token reaches the concatenator after every
+block of the job, and the completion follows once the data mover has no
+transaction of the job outstanding.
+
+Job front end
+-------------
+
+A job copied into a slot is dispatched when it is the oldest waiting job,
+in copy order, that has no older waiting job of its own ring and whose HARQ
+process is free. Jobs of other rings pass a job that waits, and a ring with
+a job waiting for its process takes no part in fetch arbitration. The rules
+that software sees are given under HARQ ownership in the interface chapter.
+
+``uln_harq_lock`` keeps, for every slot, the set of other slots whose job
+names the same HARQ process. The set is written once, when a job is copied
+into its slot, so the dispatch check is a mask compare and never searches
+the slots. An owner bit per slot is set when a HARQ job is dispatched and
+cleared one cycle after its completion record is committed. A job may be
+dispatched while no slot in its set holds an owner bit.
+
+The invalid-process table has eight entries of a process number and a valid
+bit. It is updated one cycle after a commit, in the same cycle as the owner
+bit is cleared, so a combining job waiting on the process sees the new entry
+before it can be dispatched. A killed HARQ job enters its process unless the
+process is already present. A first transmission that decodes (status OK or
+TB CRC failed) removes it, and so does a write to HARQ_INV_CLEAR. Each slot
+also holds an in-table bit, set from the table when the job is copied and
+kept in step with every later entry and removal, so the check at dispatch
+reads one bit. A combining job with the bit set is not dispatched and
+completes with HARQ-invalid status.
+
+When a killed job needs an entry and the table is full, or another entry is
+being written in the same cycle, its commit is held and other completions go
+ahead. GLOBAL_ERROR bit 1 and IRQ_STATUS.HARQ_INV_FULL are set in every
+cycle in which a held record is ready to be written.
 
 Data mover
 ----------
@@ -103,6 +173,9 @@ outstanding on each master.
    * - CSI input
      - 192
      - one CSI byte per symbol, a fraction of the LLR rate
+   * - encoder payload input
+     - 64
+     - one full burst, enough for a TB CRC that takes half a beat per cycle
    * - every write client
      - 128
      - sustains one beat per cycle
@@ -145,6 +218,112 @@ lost, and the first write of a column in a block starts from zero.
 A run that crosses a column boundary, the filler start or Ncb costs one
 cycle more. These figures come from the input-path unit test
 (``make run-rr_unit``).
+
+HARQ combiner
+-------------
+
+The combiner sits on the fill command path between the sequencer and the
+input path, and has its own load port into the channel banks (the combine
+port). It forwards each fill command to the input path at once while fewer
+than four blocks are in flight, one per channel bank, and queues the block
+for its own pass. Passes run one at a time in command order. The pass of a
+block starts when the input path reports the bank loaded, so it overlaps
+the fill of the next block.
+
+``uln_harq_region`` forms the block's soft-buffer address, HARQ_BASE plus
+p HARQ_STRIDE plus r S, with S equal to Ncb rounded up to 64 bytes. It uses
+shift and add, one bit of p and of r per cycle, and the time is hidden
+behind the fill.
+
+Read-ahead. For a combining block (HARQ set, HARQ_FIRST clear)
+``uln_harq_reader`` issues one read of Zc bytes per codeword column, from
+column 2 on, with the remainder of Ncb for the last column. The reads start
+as soon as the address is known, while the bank is still being filled. The
+read client of the HARQ master buffers 256 beats (about 42 columns at
+Zc 384) and issues a burst only when it has room for all of it, which keeps
+the pass at one beat per cycle at 200 cycles of memory latency. The data
+mover realigns each column, so its first byte arrives in byte lane 0, and
+on write-back it places byte lane 0 at the column's address. Columns
+therefore need no alignment in the soft buffer. The reader queues the number
+of requests it issued for each block, and the pass takes response data as
+its own until that count is reached.
+
+Per-column pass. ``uln_harq_pass`` walks the block's columns in
+circular-buffer order, from codeword column 2. A column is issued when its stored bytes have all
+arrived (at once on a first transmission) and one of two write-back column
+buffers is free. The issue reads the bank column through the combine port.
+In the next cycle every lane forms ``sat(h + x, 127)``, where h is the
+stored value (0 on a first transmission) and x the bank value (0 when the
+fill did not write the column). The result is placed in the write-back
+buffer and is written into the bank column one cycle later. Each column
+leaves as one write request of Zc bytes to the HARQ master. With one beat
+per cycle on each AXI channel, a column takes about ceil(Zc / 64) cycles,
+six at Zc 384.
+
+Filler positions K' to K - 1 are written to the soft buffer as +127 and to
+the bank as 0, because every bank read forces them. In the last column the
+lanes past Ncb are written to the bank as 0 and are not written to the soft
+buffer.
+
+Report to the sequencer. After its last bank write the pass reports the
+bank loaded, with the core and bank, in command order. The top column is the
+higher of the fill's top column and the highest column holding a nonzero
+stored value. The written-column mask is the fill's mask with every column
+the pass wrote added, so columns holding only history reach the core. The
+bank is handed over before the write-back has its responses. The job's
+completion waits for them, and the HARQ process stays locked until then. A
+block of a job without HARQ gets no pass, and the fill's report is passed
+on in order.
+
+Kill and errors. A kill of the block's slot, or an error response on one of
+its reads, stops the pass at the next column boundary. The error stops it at
+once because the kill it causes arrives some cycles later through the front
+end. Columns already issued complete in the bank. A write request already
+presented to the data mover gets all its beats, and write requests not yet
+presented are dropped. The reader issues no further request for a killed
+slot. Before taking the next block the pass discards the read data still due
+for this one, then reports the bank, which the sequencer releases undecoded.
+An error response on a write-back kills the job through the data mover's
+per-slot error capture like any other burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, Ncb of 66 columns, E = 64,000)
+     - HARQ bus
+     - Cycles
+   * - pass, first transmission
+     - either setting below
+     - 392
+   * - pass, combining
+     - always ready, 40 to 120 cycles latency
+     - 401
+   * - pass, combining
+     - 70% ready, 20 to 200 cycles latency
+     - 480
+   * - fill modelled in the test
+     -
+     - 1,153
+   * - block to block, back to back
+     - either setting
+     - 1,154 to 1,155
+   * - fill and pass in series
+     -
+     - 1,545 to 1,633
+   * - budget, half a block time (2,952 cycles from ``make run-core_bg1_z384``)
+     -
+     - 1,476
+
+These figures come from the combiner unit test (``make run-harq_unit``),
+which runs the combiner with the HARQ master, the data mover and the channel
+memories of two cores at ``LANES`` 384. The pass is counted from the input
+path's loaded report to the report to the sequencer. The input path is
+modelled there with a fill of 1,153 cycles, the figure that
+``make run-rr_unit`` measured at E = 64,000. Fill and pass in series take
+1,545 to 1,633 cycles, above the budget of half a block time (1,476 cycles)
+for filling a bank with its HARQ pass, so that budget is missed. Because
+each pass overlaps the next fill, blocks still finish 1,154 to 1,155 cycles
+apart when they arrive back to back.
 
 Encode path
 -----------
@@ -206,6 +385,80 @@ hold ``cw_valid`` low.
 These figures come from the encode-path unit test with ``uln_enc_core``
 (``make run-encpath_unit``). A block with a small Zc takes one cycle per
 piece of at most Zc bits on both sides of the core, so its rate is far lower.
+
+Encoder core
+------------
+
+``uln_enc_core`` encodes one block at a time in a column store,
+``uln_enc_bank``, of two buffers. Each buffer is a 1R1W RAM of 68 columns of
+``LANES`` bits and holds one block, its information columns as loaded and
+its parity columns once encoded. A buffer goes from empty through filling,
+full, encoding and coded back to empty, and the buffers are used in turn, so
+one can be loaded while the other is encoded or read.
+
+Load side. The segmenter writes the kb information columns (22 for BG1, 10
+for BG2), one per cycle at most, with the filler bits already zero and
+``load_last`` on the last column. ``load_ready`` is high while the current
+buffer is empty or filling. The block parameters and the job slot are taken
+with the first column.
+
+Step program. The encoder runs a step program from the code table, 319 steps
+for BG1 and 173 for BG2, one step per cycle. A step names one edge of the
+base graph and carries two flags, rotated back by the odd shift and last of
+its job. The last step of a job also names the parity column to write.
+There is one job per parity column. The first job adds the information part of the four core
+rows into the first core parity column, each circulant rotated back by the
+odd shift. The odd shift is the shift of column kb that occurs an odd number
+of times in the core rows, and the generator checks that it lies in the same
+row at every lifting size. The next three jobs form the other core parity
+columns from core rows 0 to 2, and each extension row forms its own parity
+column. No separate solver for the double diagonal is needed.
+
+Shift reduction. The raw coefficient of each edge for the block's
+lifting-size set is reduced modulo Zc in the program pipeline. With Zc equal
+to a times 2 to the j, the coefficient is split at bit j and the upper part
+is reduced modulo a by eight restoring-subtraction stages. With the table
+look-ups the pipeline is eleven stages deep before the column read. A setup
+step ahead of the program reduces the odd shift, and each rotated-back step
+uses its own reduced shift minus the odd shift, modulo Zc.
+
+Accumulation. Each step reads one column of the buffer being encoded and
+rotates it through ``uln_qc_shifter``, the decoder's shifter instantiated
+one bit wide with two stages. The rotated column is XORed into a
+``LANES``-bit accumulator, which starts from zero at the first step of each
+job. At the last step of a job the sum is written to the job's parity
+column in the same buffer.
+
+Parity read gap. Later jobs read the core parity columns written by earlier
+ones. A parity column can be read back four cycles after the read of its
+job's last step (RAM read, two shifter stages, accumulate and write),
+because a read in the cycle of the write returns the old word. The generator places every
+read of a parity column at least ``ENC_PARITY_READ_GAP`` (4) steps after the
+last step of the job that writes it, and stops with an error when the
+program does not meet that. ``uln_enc_core`` fails elaboration when the gap
+is below its own path, the shifter stages plus two. The core therefore has
+no scoreboard and never stalls on a hazard. A deeper shifter needs a larger
+gap in the generator.
+
+Reader side. When the final step has been written the buffer is coded and
+``cw_valid`` is raised with the block's parameters and slot. The rate
+matcher reads columns with ``cw_rd_en`` and ``cw_rd_col``, the data arriving
+two cycles later, and frees the buffer with ``cw_release``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, reader always ready)
+     - Cycles
+   * - first column loaded to ``cw_valid``
+     - 357
+   * - block to block, back to back
+     - 335
+
+These figures come from the encoder core unit test
+(``make run-enc_core_unit``) at ``LANES`` 384. Back to back, the interval is
+set by the step walk, because the next program starts only after the last
+parity column of the current block has been written.
 
 Decoder core
 ------------

@@ -4,10 +4,10 @@ Interface
 Uelen-LDPC is driven through descriptor rings in system memory. Software
 programs the rings and the completion ring through an AXI4-Lite register
 file, writes 64-byte descriptors, and advances each ring's producer index.
-The block fetches descriptors over its data master, moves LLRs, payload and
-reports over the same master and HARQ soft bits over the HARQ master, and
-writes one 32-byte completion record per job. Everything runs on one clock,
-``clk``.
+The block fetches descriptors over its data master, moves LLRs, payload,
+coded bits and reports over the same master and HARQ soft bits over the
+HARQ master, and writes one 32-byte completion record per job. Everything
+runs on one clock, ``clk``.
 
 The C header ``include/uln_regs.h`` holds every offset and field of this
 chapter. The testbench builds descriptors and parses records through it.
@@ -37,7 +37,7 @@ Ports
    * - ``m_axi_data_*``
      - master
      - 48-bit address, 512-bit data, 4-bit ID
-     - descriptors, LLRs, CSI, payload, reports, completions
+     - descriptors, LLRs, CSI, payload, coded bits, reports, completions
    * - ``m_axi_harq_*``
      - master
      - 48-bit address, 512-bit data, 4-bit ID
@@ -172,7 +172,7 @@ first, so the read returns the written value.
      - CAPABILITY
      - RO
      - build
-     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], JOB_SLOTS [19:16], decoder cores instantiated [23:20]; a bit reads 1 only when the feature is present, so ENCODER and HARQ read 0 until those units are built
+     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], JOB_SLOTS [19:16], decoder cores instantiated [23:20]. ENCODER, HARQ and RETRY read 1 when the build includes the encoder, the HARQ combiner or the retry (``ENCODER_EN``, ``HARQ_EN``, ``RETRY_EN``). The default build reads 0x00287180.
    * - 0x0008
      - CONTROL
      - RW
@@ -562,9 +562,10 @@ clears it, clears IRQ_PENDING and restarts the timer with the next
 completion. The count trigger fires while IRQ_PENDING is at or above
 COAL_COUNT, the timer runs from the write response of the oldest
 unacknowledged record, a record written in the same cycle as the
-acknowledgement counts after it, and IRQ_PENDING stops at 0xFFFF. IRQ_STATUS.ERROR is set while GLOBAL_ERROR or any ring's
-FETCH_ERROR is set and cannot be cleared in IRQ_STATUS. ``irq`` is the OR of
-the IRQ_STATUS bits that are enabled in IRQ_ENABLE.
+acknowledgement counts after it, and IRQ_PENDING stops at 0xFFFF.
+IRQ_STATUS.ERROR is set while GLOBAL_ERROR or any ring's FETCH_ERROR is set
+and cannot be cleared in IRQ_STATUS. ``irq`` is the OR of the IRQ_STATUS
+bits that are enabled in IRQ_ENABLE.
 
 Abort
 -----
@@ -588,8 +589,9 @@ meet, the first cause decides the status, and an abort in the same cycle as
 the error wins. The outcome is decided in three cycles.
 
 The completion write's issue (the record's request to the data mover) is
-the single commit point, so a job never gets two records, and a sequence number is never reused while the job it named
-can still be aborted (the ring holds at most 65,535 entries).
+the single commit point, so a job never gets two records, and a sequence
+number is never reused while the job it named can still be aborted (the ring
+holds at most 65,535 entries).
 
 HARQ ownership
 --------------
@@ -671,9 +673,10 @@ Kill and errors
 
 A killed job is flushed through every stage in order. Bursts already issued
 finish and their data is dropped, channel banks holding its blocks are
-released undecoded, a core decoding one of its blocks stops at the next layer
-boundary, and its payload and report writes that have not been issued are
-dropped. Writes already issued complete. Jobs behind it continue. When the
+released undecoded, the HARQ pass over one of its blocks stops at a column
+boundary, a core decoding one of its blocks stops at the next layer
+boundary, and its payload, report and soft-buffer writes that have not been
+issued are dropped. Writes already issued complete. Jobs behind it continue. When the
 flush has passed every stage and every transaction of the job has its
 response, the completion is written with status aborted, or bus error when an
 error response caused the kill (an error response that arrives after an
