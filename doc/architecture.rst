@@ -240,8 +240,9 @@ Read-ahead. For a combining block (HARQ set, HARQ_FIRST clear)
 column 2 on, with the remainder of Ncb for the last column. The reads start
 as soon as the address is known, while the bank is still being filled. The
 read client of the HARQ master buffers 256 beats (about 42 columns at
-Zc 384) and issues a burst only when it has room for all of it, which keeps
-the pass at one beat per cycle at 200 cycles of memory latency. The data
+Zc 384) and issues a burst only when it has room for all of it. The size
+was chosen to keep the pass at one beat per cycle at 200 cycles of memory
+latency. The data
 mover realigns each column, so its first byte arrives in byte lane 0, and
 on write-back it places byte lane 0 at the column's address. Columns
 therefore need no alignment in the soft buffer. The reader queues the number
