@@ -148,7 +148,8 @@ module uln_harq_lock
     end
   end
 
-  assign full_event = |(commit_hold & slot_ready);
+  // the one-cycle hold behind an entry being written is not a full table
+  assign full_event = table_full && (commit_hold & slot_ready) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -210,7 +210,7 @@ module uln_top
       .WR_ID_BASE(4),
       .RD_BUSY_MASK(4'b1110),
       .WR_BUSY_MASK(4'b0111),
-      .RD_BUF_BEATS({32'd64, 32'd64, 32'd320, 32'd192})
+      .RD_BUF_BEATS({32'd64, 32'd192, 32'd320, 32'd64})
   ) u_dma_data (
       .clk(clk),
       .rst_n(rst_n),
