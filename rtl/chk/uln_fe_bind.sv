@@ -59,5 +59,6 @@ bind uln_job_fe uln_fe_chk #(
     .slot_pid(u_harq_lock.slot_pid),
     .harq_owner(u_harq_lock.owner),
     .harq_entry_valid(harq_entry_valid),
-    .harq_entry_pid(harq_entry_pid)
+    .harq_entry_pid(harq_entry_pid),
+    .harq_full_event(u_harq_lock.full_event)
 );

@@ -71,7 +71,8 @@ module uln_fe_chk
     input logic [HARQ_PID_W-1:0] slot_pid[MAX_JOB_SLOTS],
     input logic [MAX_JOB_SLOTS-1:0] harq_owner,
     input logic [HARQ_INVALID_ENTRIES-1:0] harq_entry_valid,
-    input logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES]
+    input logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES],
+    input logic harq_full_event
 );
 
   localparam logic [AXIL_ADDR_W-1:0] ABORT_OFFSET = 16'h0030;
@@ -307,6 +308,10 @@ module uln_fe_chk
           !(harq_entry_valid[e] && harq_entry_valid[f] && harq_entry_pid[e] == harq_entry_pid[f]));
     end
   end
+
+  // the full-table error is raised only while every entry is taken
+  a_harq_full_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) harq_full_event |-> &harq_entry_valid);
 
   // kill holds until the slot is freed by its record's response
   for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_slot
