@@ -462,33 +462,36 @@
   task automatic test_rw_error_cycle();
     uln_tb_vec list[$];
     uln_tb_vec found[$];
+    uln_tb_vec vec;
     int same = 0;
     int trials = 0;
 
     bulk("multiblock.vec", list);
     usable(list, "multiblock", found);
-    if (found.size() == 0) $fatal(1, "FAIL: multiblock.vec has no usable job");
+    foreach (found[i]) if (vec == null || found[i].c > vec.c) vec = found[i];
+    if (vec == null) $fatal(1, "FAIL: multiblock.vec has no usable job");
     env.data_mem.set_quiet();
     env.reset();
-    env.start(found[0], 8'h01, 32, 64);
+    env.start(vec, 8'h01, 32, 64);
     watch_job_table();
 
-    // errors on every LLR read after the first blocks and on every payload write, with the
-    // write latency swept so that the two responses meet
-    for (int latency = 2; latency < 120 && same == 0; latency += 3) begin
-      uln_tb_vec vec = found[trials%found.size()];
+    // read data is throttled so the last block is still being read when the first block's
+    // payload goes out, and the write latency is swept until the two error responses meet
+    for (int latency = 2; latency < 400 && same == 0; latency += 6) begin
       uln_tb_job job = make_job(vec, 0, $sformatf("read and write error, write latency %0d", latency));
       uln_tb_err_rule reads;
       uln_tb_err_rule writes;
+      longint unsigned last_block = job.vec.llr.size() * (vec.c - 1) / vec.c;
       trials++;
       job.expect_kind = EXPECT_STATUS;
       job.exp_status = int'(hdr("ULN_ST_BUS_ERROR"));
       job.blocks_exact = 1;
+      env.data_mem.r_valid_pct = 6;
       env.data_mem.write_latency_min = latency;
       env.data_mem.write_latency_max = latency;
       env.post(job, 0);
-      reads = env.data_mem.add_error(0, 1, job.in_addr + job.in_bytes / 2,
-                                     job.in_addr + job.in_bytes, 0, 1000, 2'b10);
+      reads = env.data_mem.add_error(0, 1, job.in_addr + last_block, job.in_addr + job.in_bytes, 0,
+                                     1000, 2'b10);
       writes = env.data_mem.add_error(1, 4, job.out_addr, job.out_addr + job.out_bytes, 0, 1000,
                                       2'b10);
       read_write_met = 0;
@@ -496,12 +499,16 @@
       env.wait_job(job, 2_000_000);
       env.data_mem.rules.delete();
       if (read_write_met) same++;
+      if (trials == 1) begin
+        $display("read and write errors: first trial gave %0d read and %0d write error responses",
+                 reads.hits, writes.hits);
+      end
       env.wait_cycles(200);
     end
     env.data_mem.set_quiet();
-    env.post(make_job(found[0], 0, "decode after the error pairs"));
+    env.post(make_job(vec, 0, "decode after the error pairs"));
     env.drain(2_000_000, "decode after the error pairs");
-    $display("read and write errors: met in the same cycle after %0d trials", trials);
+    $display("read and write errors: %0d trials, %0d with both in one cycle", trials, same);
     env.check(same != 0, "no trial put a read and a write error of one slot in the same cycle");
   endtask
 
