@@ -459,3 +459,61 @@ The requirement's corner case of an abort while HARQ write-back is in flight
 is ``tb_harq_abort``. A redundancy version starting mid-buffer is tested
 without a soft buffer in ``tb_corner_rv_mid`` and on an empty soft buffer in
 ``tb_harq_rv_mid``.
+
+Coverage
+--------
+
+``make coverage`` measures line, branch and cover point coverage of the RTL
+with Verilator's own instrumentation. It runs the top-level tests again on
+builds made with ``COVERAGE=1``, which adds ``--coverage-line`` and
+``--coverage-user`` to the testbench build and gives every run its own data
+file. These builds and runs are placed in ``$(BUILD)/coverage`` and never
+replace the normal test builds. Every 32-lane test of both configurations is
+run, and of the 384-lane tests only ``tb_large`` and ``tb_multiblock``
+(``COV_LARGE_TESTS``) on the decode-only build, because the 384-lane builds
+are the slowest step of the target. The 384-lane tests left out are named in
+the summary.
+
+The data files of the tests that pass are merged with ``verilator_coverage
+--write``. A test on the known failing list that fails is not merged. Each
+figure is counted by ``verilator_coverage --report summary`` on the merged
+points of one unit (one folder of ``rtl/``). Verilator counts blocks, not
+source lines:
+
+- line points are statement blocks, ``case`` items and the arms of an
+  ``if`` and ``else if`` chain,
+- branch points are the two arms of a plain ``if`` (with or without
+  ``else``) and of a conditional operator,
+- a module built with more than one parameter set has its own points for
+  each set, so a block counts as covered only in the sets that reached it.
+
+The target for both line and branch coverage is 90 percent of the RTL, and
+every ``cover property`` in the bound checkers and the testbench must be
+hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Left out of the RTL figure
+     - Reason
+   * - ``dv/tb``
+     - testbench code, not part of the design
+   * - ``rtl/chk``
+     - bound checkers, simulation only and never synthesized; their cover
+       properties are still counted as cover points
+   * - ``rtl/core/uln_code_rom_pkg.sv``
+     - generated constant table, compared with a fresh generation by
+       ``code_rom_check``
+
+The exclusions are read from ``dv/coverage/exclude.txt``, where each pattern
+carries its reason. A point in a file that is neither under ``rtl/`` nor
+excluded stops the target.
+
+The target prints a table of units and a verdict line for each figure, and
+writes them to ``$(BUILD)/coverage/summary.txt``. Every uncovered point is
+listed in ``missed_blocks.txt`` with its source line, and annotated sources
+are written to ``annotated/`` in the same folder. A figure below its target
+does not fail the target. It fails when a figure cannot be produced: a test
+that fails and is not a known failure, a passing test without a data file, a
+unit without points, or a line of the data or of the report that cannot be
+read.

@@ -21,6 +21,10 @@ TB_CORES ?= 2
 TB_CASES := dv/tests/cases
 TB_BULK := $(BUILD)/model/vectors
 
+# COVERAGE=1 instruments every testbench build for line, branch and cover point counts. Give such
+# builds a BUILD folder of their own, because make does not rebuild a binary when only flags change.
+TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+
 TB_SMALL := $(BUILD)/tb_lanes32/Vuln_tb_top
 TB_LARGE := $(BUILD)/tb_lanes384/Vuln_tb_top
 
@@ -29,7 +33,7 @@ define tb_build
 	$(VERILATOR) $(VFLAGS) $(dir $@) \
 		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include -CFLAGS -O2 $(TB_DIR)/uln_tb.vlt \
 		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
-		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) > $(dir $@)build.log 2>&1 \
+		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) $(TB_COVERAGE_FLAGS) > $(dir $@)build.log 2>&1 \
 		|| { tail -n 40 $(dir $@)build.log; exit 1; }
 endef
 
@@ -46,6 +50,7 @@ tb-build: $(TB_SMALL) $(TB_LARGE)
 define tb_run
 	@mkdir -p $(BUILD)/$(1)
 	@$(2) +verilator+seed+$(TB_SEED) +cores=$(TB_CORES) +cases=$(TB_CASES) +bulk=$(TB_BULK) $(3) \
+		$(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/$(1)/coverage.dat) \
 		> $(BUILD)/$(1)/sim.log 2>&1; status=$$?; \
 	grep -E '^(throughput|abort race|vectors|backpressure|irq|.*fetch order|.*cycles from the error)' \
 		$(BUILD)/$(1)/sim.log; \
