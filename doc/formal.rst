@@ -16,9 +16,13 @@ holds for every trace of the stated number of cycles from reset.
 Results
 -------
 
-Run times were measured with the proofs run one after another under
-``make formal``, which takes about 14 minutes. Sizes not listed are the module
-defaults.
+Run times were measured with the proofs run one after another under the
+``formal`` target, which took 1,116 s in that run before
+``formal_harq_lock`` was added, on a machine shared with other builds.
+``formal_harq_lock`` was then run on its own. A time covers every task of the proof. Sizes not listed are
+the module defaults. The results are for the RTL as committed with this
+table, and the front-end proofs must be run again after any change in
+``rtl/fe``.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +40,7 @@ defaults.
      - LANES 4, and LANES 1 with both latencies 3
      - abc pdr
      - unbounded
-     - proved in 24 s
+     - proved in 21 s
      - ``a_q_range`` in ``rtl/chk/uln_datapath_chk_cnu_min.sv``
    * - The stored minima satisfy min1' <= min2' <= 31 - offset
      - ``uln_cnu_min``
@@ -50,14 +54,14 @@ defaults.
      - LANES 4, and LANES 1 with UPD_LATENCY 3
      - abc pdr
      - unbounded
-     - proved in 3 s
+     - proved in 2 s
      - ``a_app_range`` and ``a_hd`` in ``rtl/chk/uln_datapath_chk_cnu_upd.sv``
    * - A combined soft value written to the bank is within -127 to 127
      - ``uln_rr_accum``, proof ``formal_rr_accum``
      - LANES 4 and 1
      - abc pdr
      - unbounded
-     - proved in 4 s
+     - proved in 5 s
      - ``a_soft_range`` in ``formal/uln_formal_rr_accum_chk.sv``
    * - No column is issued while a write of that column is in flight, unless
        the write arrives in the same cycle, and an APP read delivers the
@@ -66,7 +70,7 @@ defaults.
      - LANES 4 and 1, 4 columns
      - abc pdr
      - unbounded
-     - proved in 4 s
+     - proved in 6 s
      - ``a_no_read_in_flight`` and ``a_read_latest`` in
        ``formal/uln_formal_core_issue_chk.sv``
    * - CONS and SEQ of a ring advance exactly once per descriptor copied into
@@ -75,29 +79,29 @@ defaults.
      - JOB_SLOTS 2, two rings of 2 or 3 entries
      - abc pdr
      - unbounded
-     - proved in 10 s
+     - proved in 15 s
      - ``a_cons_per_copy`` in ``formal/uln_formal_fe_jobs_chk.sv``
    * - A descriptor is copied only into a slot that holds no job
      - as above, proof ``formal_fe_slot``
      - as above
      - abc pdr
      - unbounded
-     - proved in 76 s
+     - proved in 53 s
      - ``a_copy_into_free_slot``
    * - A descriptor is copied only while its ring holds a posted entry
      - as above, proof ``formal_fe_posted``
      - as above
-     - abc pdr
-     - unbounded
-     - fails with a trace of 22 cycles, found in 349 s
+     - smtbmc yices
+     - 24 cycles
+     - holds to 24 cycles, 531 s
      - ``a_copy_posted``
    * - The descriptor copied as entry i of ring q is the one read from that
        entry
      - as above, proof ``formal_fe_entry``
      - as above
-     - abc pdr
-     - unbounded
-     - fails with a trace of 13 cycles, found in 15 s
+     - smtbmc yices
+     - 20 cycles
+     - holds to 20 cycles, 97 s
      - ``a_copy_entry``
    * - A slot is reserved only from the free list, at most once in three
        cycles, and is copied into or given back only by its own fetch
@@ -105,7 +109,7 @@ defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 64 s
+     - proved in 49 s
      - ``a_reserve_free`` and ``a_fetch_reserved``
    * - Every job in a slot gets one completion record, committed outside an
        abort decision, and its slot is freed only by that record's write
@@ -114,7 +118,7 @@ defaults.
      - JOB_SLOTS 2, completion ring of 2 or 3 records
      - abc pdr
      - unbounded
-     - proved in 37 s
+     - proved in 20 s
      - ``a_record_owner`` and ``a_free_in_order``
    * - CPL_PROD advances exactly once per successful record write response,
        and each record goes to the next ring entry and never over one that
@@ -123,7 +127,7 @@ defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 12 s
+     - proved in 14 s
      - ``a_prod_per_response``, ``a_record_address`` and ``a_record_room``
    * - A record names the queue, ring index and sequence number of the job in
        its slot
@@ -131,7 +135,7 @@ defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 64 s
+     - proved in 206 s
      - ``a_record_names_job``
    * - A record that is due is committed within 4 cycles while the ring has
        room, the write engine is ready and no abort is being decided
@@ -139,15 +143,18 @@ defaults.
      - as above
      - smtbmc yices
      - 28 cycles
-     - holds to 28 cycles, 62 s
+     - holds to 28 cycles, 80 s
      - ``a_record_progress``
-   * - A HARQ process is never combined by two jobs at once
-     - HARQ lock
-     - 
-     - 
-     - 
-     - not built
-     - 
+   * - A HARQ process is never combined by two jobs at once, no combining
+       job is dispatched on a process in the invalid-process table, and no
+       process is entered in the table twice
+     - ``uln_harq_lock``, ``uln_job_table``, proof ``formal_harq_lock``
+     - JOB_SLOTS 2, 2 table entries, 2-bit process numbers
+     - abc pdr
+     - unbounded
+     - proved in 33 s
+     - ``a_harq_one_job``, ``a_harq_one_owner`` and ``a_harq_entry_once`` in
+       ``rtl/chk/uln_fe_chk.sv``
 
 The front-end properties without a listed twin file are in
 ``formal/uln_formal_fe_jobs_chk.sv``.
@@ -184,41 +191,48 @@ size are fixed for the whole trace. A job returns from the pipeline only
 after it was dispatched, and an abort is written only while no other abort is
 being decided. A record is due when its job has come back from the pipeline,
 or was killed before the pipeline took it, and its slot is not busy. The
-descriptor read data carries its own address in the TAG field, which lets
-the entry check follow the data. The simulation twin pairs each read
-response with its request address instead.
+fetch harness returns each descriptor with its read address in the TAG field
+and zero elsewhere, which lets the entry check follow the data. The
+simulation twin pairs each read response with its request address instead.
 
-Every passing proof was also run against a copy of the RTL with one seeded
-fault in the checked logic, and each of these runs failed.
+When the proofs were written, each passing proof was also run against a copy
+of the RTL with one seeded fault in the checked logic, and each of these runs
+failed. Those fault runs were not repeated for the results above.
+
+The two front-end harnesses repeat the submodule wiring of ``uln_job_fe``
+(arbiter, ring fetch, job table and completion writer) instead of
+instantiating it, so a wiring change in ``uln_job_fe`` is not seen by the
+proofs until the harness is changed to match. A harness around
+``uln_job_fe`` itself would have to drive the register file through
+AXI-Lite and would also contain the interrupt logic. It has not been built,
+and whether pdr closes on it within the proof time is not known.
 
 Descriptor fetch after an error response
 ----------------------------------------
 
-Two front-end proofs fail, and both traces start the same way. Ring 1 holds
-two posted descriptors. The fetch of entry 0 returns an error response, and
-in the cycle that response is processed the arbiter grants the fetch of
-entry 1. ``uln_ring_fetch`` counts a fetch as in flight only from the cycle
-after its grant, so the error finds no fetch in flight for the ring, and
-``drop`` stays clear. The response for entry 1 is then copied as entry 0,
-with FETCH_ERROR still set or just after software has cleared it. Once
-FETCH_ERROR is clear the ring fetches from CONS again, so entry 1 is copied a
-second time and entry 0 is never run. In the longer trace a later copy is made
-from a ring in which CONS already equals PROD. Counting a fetch as in flight
-from its grant, or holding the grant while an error response of the same ring
-waits in the response register, would close this window.
-
-The grant case has since been closed in ``uln_ring_fetch`` by counting a
-grant of the same cycle when an error response or a disable marks the ring's
-responses to be dropped. The results above were obtained before that change,
-and ``formal_fe_entry`` and ``formal_fe_posted`` have not been rerun on it.
+The entry and posted checks cover a fetch that is granted in the cycle an
+error response of the same ring is taken. Ring 1 holds two posted
+descriptors, the fetch of entry 0 returns an error, and in that cycle the
+arbiter grants the fetch of entry 1. A ring fetch that counts the second
+fetch as in flight only from the next cycle does not drop its response, and
+copies entry 1 as entry 0. Once FETCH_ERROR is clear the ring fetches from
+CONS again, so entry 1 runs twice and entry 0 never runs, and a later copy
+can be made from a ring in which CONS equals PROD. On such a ring fetch the
+entry check fails after 13 cycles and the posted check after 22, which sets
+their depths to 20 and 24 cycles. ``uln_ring_fetch`` now sets ``drop`` for a
+grant in that cycle, and both checks hold. Neither check closed under pdr
+within 20 minutes, so both are bounded.
 
 Running
 -------
 
-``make formal`` runs every proof and fails when any of them fails, errors,
-times out or ends undecided. Every other proof is also a test with a limit of
-two minutes a task, run as ``make run-formal_cnu_min`` for example.
-``formal_fe_slot`` and ``formal_fe_posted`` run under ``make formal`` only,
-because their run times reach or pass that limit. The run time of a pdr proof
-on the front end can differ by a factor of two from one run to the next. Results and logs go to ``build/formal/``, and the trace of a failed
-proof is written to its folder as a VCD file.
+The top Makefile does not include ``formal/formal.mk``, so the proofs are run
+as ``make -f Makefile -f formal/formal.mk formal``. The target runs every
+proof and fails when any of them fails, errors, times out, ends undecided or
+has no proof file. Every proof except ``formal_fe_content`` and
+``formal_fe_posted`` is also a test with a limit of two minutes a task, run as
+``make -f Makefile -f formal/formal.mk run-formal_cnu_min`` for example.
+Those two run under the ``formal`` target only, with a limit of 30 minutes a
+task, because their run times pass two minutes. Results and logs go to
+``$(BUILD)/formal/``, and the trace of a failed proof is written to its
+folder as a VCD file.

@@ -7,7 +7,9 @@ mode prove
 aigsmt none
 
 [engines]
-abc pdr
+# sby already passes -l to pdr, so a second -l switches the anytime schedule off again,
+# because it makes run times vary by an order of magnitude from one run to the next
+abc pdr -l
 
 [script]
 lanes4: read_slang -G LANES=4 --top uln_formal_core_issue uln_pkg.sv uln_code_rom_pkg.sv uln_core_pkg.sv uln_ram_1r1w.sv uln_core_issue.sv uln_formal_core_issue.sv

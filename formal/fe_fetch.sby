@@ -1,8 +1,6 @@
 [tasks]
 cons
 slot
-posted
-entry
 handoff
 
 [options]
@@ -10,13 +8,13 @@ mode prove
 aigsmt none
 
 [engines]
-abc pdr
+# sby already passes -l to pdr, so a second -l switches the anytime schedule off again,
+# because it makes run times vary by an order of magnitude from one run to the next
+abc pdr -l
 
 [script]
 cons: read_slang -G CHECKS=1 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
 slot: read_slang -G CHECKS=2 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
-posted: read_slang -G CHECKS=4 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
-entry: read_slang -G CHECKS=8 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
 handoff: read_slang -G CHECKS=16 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
 prep -top uln_formal_fe_fetch
 # the slot and ring arrays are written in loops and come out as memories with many

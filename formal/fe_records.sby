@@ -8,7 +8,9 @@ mode prove
 aigsmt none
 
 [engines]
-abc pdr
+# sby already passes -l to pdr, so a second -l switches the anytime schedule off again,
+# because it makes run times vary by an order of magnitude from one run to the next
+abc pdr -l
 
 [script]
 owner: read_slang -G CHECKS=1 --top uln_formal_fe_records uln_pkg.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_job_table.sv uln_completion.sv uln_formal_fe_records.sv

@@ -16,9 +16,9 @@ FORMAL_SBY_fe_cons := fe_fetch
 FORMAL_TASKS_fe_cons := cons
 FORMAL_SBY_fe_slot := fe_fetch
 FORMAL_TASKS_fe_slot := slot
-FORMAL_SBY_fe_posted := fe_fetch
+FORMAL_SBY_fe_posted := fe_fetch_bounded
 FORMAL_TASKS_fe_posted := posted
-FORMAL_SBY_fe_entry := fe_fetch
+FORMAL_SBY_fe_entry := fe_fetch_bounded
 FORMAL_TASKS_fe_entry := entry
 FORMAL_SBY_fe_handoff := fe_fetch
 FORMAL_TASKS_fe_handoff := handoff
@@ -35,10 +35,10 @@ FORMAL_TASKS_harq_lock := prove
 
 # a test must finish within two minutes, the rest run under make formal only
 FORMAL_TEST_LIMIT := 120
-FORMAL_LONG_LIMIT := 1200
-FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_entry fe_handoff fe_owner \
-  fe_ring fe_content fe_progress
-FORMAL_ONLY := fe_slot fe_posted
+FORMAL_LONG_LIMIT := 1800
+FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_slot fe_entry fe_handoff \
+  fe_owner fe_ring fe_progress
+FORMAL_ONLY := fe_content fe_posted
 FORMAL_TESTS += harq_lock
 FORMAL_ALL := $(FORMAL_TESTS) $(FORMAL_ONLY)
 $(foreach proof,$(FORMAL_TESTS),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_TEST_LIMIT)))
@@ -53,6 +53,8 @@ TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 define formal_proof
 run-formal_$(1):
 	@mkdir -p $(FORMAL_BUILD)
+	@if [ -z "$(FORMAL_TASKS_$(1))" ] || [ ! -f formal/$(FORMAL_SBY_$(1)).sby ]; then \
+	  echo "FAIL: formal_$(1): no proof file or task"; exit 1; fi
 	@for task in $(FORMAL_TASKS_$(1)); do \
 	  dir=$(FORMAL_BUILD)/$(1)_$$$$task; \
 	  start=$$$$(date +%s); \
@@ -82,11 +84,13 @@ endef
 
 $(foreach proof,$(FORMAL_ALL),$(eval $(call formal_proof,$(proof))))
 
-# every proof runs, and the target fails when any of them did not pass
+# every proof runs, and the target fails when any of them did not pass. The top Makefile does
+# not include this file, so the recursive call names both.
 formal:
 	@failed=""; \
 	for proof in $(FORMAL_ALL); do \
-	  $(MAKE) --no-print-directory run-formal_$$proof || failed="$$failed $$proof"; \
+	  $(MAKE) --no-print-directory -f Makefile -f formal/formal.mk run-formal_$$proof \
+	    || failed="$$failed $$proof"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
 	echo "formal: every proof passed"

@@ -7,7 +7,9 @@ mode prove
 aigsmt none
 
 [engines]
-abc pdr
+# sby already passes -l to pdr, so a second -l switches the anytime schedule off again,
+# because it makes run times vary by an order of magnitude from one run to the next
+abc pdr -l
 
 [script]
 lanes4: read_slang -G LANES=4 --top uln_formal_rr_accum uln_pkg.sv uln_chan_fill_if.sv uln_rr_pkg.sv uln_rr_accum.sv uln_formal_rr_accum.sv

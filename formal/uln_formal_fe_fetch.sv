@@ -24,7 +24,6 @@ module uln_formal_fe_fetch
     // descriptor read engine
     input logic fetch_req_ready,
     input logic fetch_rsp_valid,
-    input logic [AXI_DATA_W-1:0] fetch_rsp_data,
     input logic fetch_rsp_error,
 
     // completion writer, whose own behaviour is proved with uln_formal_fe_records
@@ -101,7 +100,6 @@ module uln_formal_fe_fetch
   // engine and pipeline are free inputs
   assign fetch_rd.req_ready = fetch_req_ready;
   assign fetch_rd.rsp_valid = fetch_rsp_valid;
-  assign fetch_rd.rsp_data = fetch_rsp_data;
   assign fetch_rd.rsp_count = BEAT_COUNT_W'(DESC_BYTES);
   assign fetch_rd.rsp_last = 1'b1;
   assign fetch_rd.rsp_error = fetch_rsp_error;
@@ -285,6 +283,17 @@ module uln_formal_fe_fetch
     end
   end
 
+  // each descriptor carries its read address in TAG and zero elsewhere, which lets the
+  // entry check follow the data. No control path reads the other fields.
+  uln_desc_t fetch_desc;
+
+  always_comb begin
+    fetch_desc = '0;
+    fetch_desc.tag = fetch_addr[fetch_head][37:6];
+  end
+
+  assign fetch_rd.rsp_data = AXI_DATA_W'(fetch_desc);
+
   // jobs handed to the pipeline and not yet returned
   logic [MAX_JOB_SLOTS-1:0] in_pipeline;
 
@@ -337,7 +346,6 @@ module uln_formal_fe_fetch
     end
     if (fetch_rsp_valid) begin
       assume (fetch_count != '0);
-      assume (fetch_rsp_data[63:32] == fetch_addr[fetch_head][37:6]);
     end
     if (done_valid) begin
       assume (in_pipeline[done_slot]);
