@@ -490,7 +490,8 @@ class uln_tb_env;
     end else begin
       job.csi_addr = unused_region.lo;
     end
-    if (job.value("report") != 0) begin
+    // an encode job writes no reports, so its REPORT bit leaves the address on the guarded region
+    if (job.value("report") != 0 && job.value("op") != 2) begin
       job.report_bytes = 4 * job.vec.c;
       job.report_addr = alloc(job.report_bytes);
       job.report_region = data_mem.add_region({job.name(), " reports"}, job.report_addr,
@@ -692,7 +693,7 @@ class uln_tb_env;
     end
     if (mismatches > 4) fail($sformatf("%s: %0d payload bytes differ", who, mismatches));
     if (job.vec.harq.size() != 0 && harq_en) check_soft_buffer(job);
-    if (job.value("report") != 0) begin
+    if (job.value("report") != 0 && job.value("op") != 2) begin
       if (job.vec.report.size() != job.report_bytes) begin
         fail($sformatf(
              "%s: vector holds %0d report bytes for %0d blocks",
