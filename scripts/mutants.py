@@ -29,6 +29,9 @@ FOLDER_TESTS = {
 FILE_TESTS = {
     "rtl/seg/uln_crc.sv": "seg_crc_unit",
     "rtl/seg/uln_seg_calc.sv": "seg_calc_unit",
+    "rtl/seg/uln_seg_mul.sv": "seg_calc_unit",
+    "rtl/seg/uln_seg_lift.sv": "seg_calc_unit",
+    "rtl/seg/uln_seg_emit.sv": "seg_calc_unit",
     "rtl/core/uln_qc_shifter.sv": "datapath_shifter",
     "rtl/core/uln_cnu_min.sv": "datapath_cnu",
     "rtl/core/uln_cnu_upd.sv": "datapath_cnu",
@@ -514,12 +517,30 @@ def equivalence(row, jobs):
         sources += list_files(entry) if entry.endswith(".f") else [entry]
     gold = " ".join(os.path.abspath(source) for source in sources)
     gate = " ".join(gate_file if source == row["file"] else os.path.abspath(source) for source in sources)
+    text = ""
+    for section, files in (("gold", gold), ("gate", gate)):
+        text += f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n\n"
+    # yices keeps the identical multiplier cones cheap, where the sat strategy bit-blasts them
+    text += "[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 2\n"
     config = os.path.join(folder, f"{row['id']}.eqy")
     with open(config, "w") as handle:
-        for section, files in (("gold", gold), ("gate", gate)):
-            handle.write(f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n\n")
-        # yices keeps the identical multiplier cones cheap, where the sat strategy bit-blasts them
-        handle.write("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 2\n")
+        handle.write(text)
+
+    # a proof is reused only for the same sources, fault, config and tool versions
+    digest = hashlib.sha256(text.encode())
+    for source in sources + [gate_file]:
+        with open(source, "rb") as handle:
+            digest.update(handle.read())
+    for tool in (["yosys", "-V"], ["eqy", "--version"]):
+        if shutil.which(tool[0]) is None:
+            return f"not proved, {tool[0]} missing"
+        digest.update(subprocess.run(tool, capture_output=True).stdout)
+    stamp = folder + ".proved"
+    if os.path.exists(stamp):
+        with open(stamp) as handle:
+            if handle.read() == digest.hexdigest():
+                return "proved (cached)"
+        os.remove(stamp)
     with open(log, "w") as handle:
         status = subprocess.run(
             ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(folder, "work"), config],
@@ -527,7 +548,11 @@ def equivalence(row, jobs):
             stdout=handle,
             stderr=subprocess.STDOUT,
         ).returncode
-    return "proved" if status == 0 else "not proved"
+    if status != 0:
+        return "not proved"
+    with open(stamp, "w") as handle:
+        handle.write(digest.hexdigest())
+    return "proved"
 
 
 def run_equivalence(runner, row):
@@ -542,7 +567,7 @@ def equiv(args):
     for row in rows:
         result = equivalence(row, args.jobs)
         print(f"{row['id']} {result}")
-        failed = failed or result != "proved"
+        failed = failed or not result.startswith("proved")
     return 1 if failed or not rows else 0
 
 
@@ -611,7 +636,7 @@ def run(args):
             print(f"mutants: {outcome['test']} fails without a mutant, so its kills mean nothing")
             failed = True
     for outcome in proofs:
-        if outcome["result"] != "proved":
+        if not outcome["result"].startswith("proved"):
             print(f"mutants: {outcome['equiv']['id']} is waived as equivalent but eqy did not prove it")
             failed = True
     if len(waived) > MAX_WAIVERS:

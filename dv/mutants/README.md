@@ -21,17 +21,19 @@ It is never a parameter, define or switch of the design, and the files in
 The table is committed before any of its rows is run. A row leaves the table
 only when its mutant does not lint or build, or when its line is gone from the
 RTL. Later draws only append rows, under a comment line that records the draw.
-At most two rows carry a waiver.
+At most two rows carry a waiver. A waiver that begins with `equivalent` is
+checked on every run by an eqy proof of the unit's module with and without the
+fault.
 
 ## Drawing rows
 
 Rows are drawn by `scripts/mutants.py draw --seed <seed> --count <n>`. The
 script collects every candidate line of `rtl/fe`, `rtl/dma`, `rtl/seg`,
 `rtl/rr` and `rtl/core`, shuffles the whole list once with `shuf`, and takes
-the first `n/2` control lines and the first `n/2` datapath lines in shuffled
-order. The random source for `shuf` is a byte stream derived from the seed with
-SHA-256, so a draw is repeatable. Generated files (`uln_code_rom_pkg.sv`) are
-never drawn from.
+the first `n/2` control lines (rounded down) and as many datapath lines as
+make up `n`, in shuffled order. The random source for `shuf` is a byte stream
+derived from the seed with SHA-256, so a draw is repeatable. Generated files
+(`uln_code_rom_pkg.sv`) are never drawn from.
 
 A candidate is a line of logic (an assignment, a condition, or a piece of a
 continued expression) that at least one operator changes. Declarations, ports,
@@ -72,7 +74,7 @@ Each operator changes its first match on the line only.
 | `rtl/fe/*` | `fe_unit` |
 | `rtl/dma/*` | `dma_unit` |
 | `rtl/seg/uln_crc.sv` | `seg_crc_unit` |
-| `rtl/seg/uln_seg_calc.sv` | `seg_calc_unit` |
+| `rtl/seg/uln_seg_calc.sv`, `uln_seg_mul.sv`, `uln_seg_lift.sv`, `uln_seg_emit.sv` | `seg_calc_unit` |
 | other `rtl/seg/*` | `seg_chain_unit` |
 | `rtl/rr/*` | `rr_unit` |
 | `rtl/core/uln_qc_shifter.sv` | `datapath_shifter` |
@@ -104,10 +106,82 @@ row in `build/mutants/<id>/run.log`.
 A row whose recorded line has moved is applied where its old text now stands,
 provided that text occurs exactly once in the file. The target fails when a
 row survives or times out without a waiver, when a row did not build or lost
-its line, when more than two rows are waived, or when a test fails on the
-unchanged copy. `scripts/mutants.py prune` removes the rows that the last run
+its line, when more than two rows are waived, when eqy does not prove a row
+waived as equivalent, or when a test fails on the unchanged copy. `scripts/mutants.py prune` removes the rows that the last run
 reported as not built or line gone.
+
+## Equivalence proofs
+
+`scripts/mutants.py equiv <id>` writes `build/mutants/<id>-equiv/<id>.eqy`,
+which reads the unit's sources once as they are (gold) and once with the
+faulty file (gate), and runs eqy on the module that holds the line. Registers
+are matched by name, and each partition is proved with the `sby` strategy
+(smtbmc with yices, induction depth 2), so a pass covers every reachable state.
+The `sat` strategy was slower on the multiplier partitions of
+`uln_llr_scale`. A passing proof is stored with a hash of its sources, fault,
+configuration and tool versions, and is reused only while all of them are
+unchanged.
 
 ## Results
 
-The table has not been run yet.
+The first draw (seed 38212) gave 30 rows. In the first run M26 did not lint
+(the cast width of `s2_vec` became 513 bits, a `WIDTHTRUNC` warning), so it was
+removed. A second draw (seed 38213, one row) added M31 in its place, and the
+table was committed again before M31 was run. Four rows survived the first
+run. Three of them were killed by new test cases, and one was proved
+equivalent and waived.
+
+| Row | First run | Action |
+|---|---|---|
+| M02 | survived | `fe_unit` now writes IRQ_ENABLE, COAL_COUNT and a zero to IRQ_STATUS while COMPLETION is set, and expects COMPLETION, IRQ_PENDING and `irq` to stay |
+| M07 | survived | `fe_unit` now holds two jobs in two slots, aborts one, and expects the other's kill to stay low until it is aborted in turn (builds with more than one slot) |
+| M17 | survived | `seg_chain_unit` now runs a third case file in which the first job after reset is killed at dispatch (`chain_cases.py --first-kill 101`) |
+| M23 | survived | equivalent, because `rounded` equal to CH_LLR_MAX gives CH_LLR_MAX in both arms of the clip, proved by eqy and waived |
+
+Every row as of the last run of `make mutants` on an 8-processor machine
+(547 s with the eqy proof run, 361 s with the stored proof reused):
+
+| Row | Line | Kind | Test | Result | Caught by |
+|---|---|---|---|---|---|
+| M01 | `uln_dma_rd.sv:186` | control | `dma_unit` | killed | `a_outstanding_limit` |
+| M02 | `uln_regs.sv:291` | control | `fe_unit` | killed | IRQ_STATUS check |
+| M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
+| M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration and syndrome checks |
+| M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu` | killed | `a_res_minima` |
+| M06 | `uln_rr_accum.sv:91` | control | `rr_unit` | killed | `a_done_top` |
+| M07 | `uln_job_table.sv:337` | datapath | `fe_unit` | killed | kill of a job not named |
+| M08 | `uln_regs.sv:578` | datapath | `fe_unit` | killed | ring register reset values |
+| M09 | `uln_cb_pack.sv:119` | control | `seg_chain_unit` | killed | `a_summary_ready` |
+| M10 | `uln_cnu_upd.sv:50` | control | `datapath_cnu` | killed | `a_latency` |
+| M11 | `uln_job_table.sv:158` | datapath | `fe_unit` | killed | cycle watchdog |
+| M12 | `uln_core_issue.sv:180` | control | `core_lanes32` | killed | `a_free_overflow` |
+| M13 | `uln_job_table.sv:216` | control | `fe_unit` | killed | cycle watchdog |
+| M14 | `uln_job_table.sv:400` | control | `fe_unit` | killed | PENDING_ABORT reset values |
+| M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
+| M16 | `uln_core_drain.sv:122` | control | `core_lanes32` | killed | `a_q_ready` |
+| M17 | `uln_cb_concat.sv:159` | control | `seg_chain_unit` | killed | cycle watchdog |
+| M18 | `uln_rr_accum.sv:106` | control | `rr_unit` | killed | `a_done_top` |
+| M19 | `uln_seg_emit.sv:95` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
+| M20 | `uln_cb_pack.sv:159` | datapath | `seg_chain_unit` | killed | `a_beat_reserved` |
+| M21 | `uln_cnu_min.sv:124` | datapath | `datapath_cnu` | killed | `a_q_range` |
+| M22 | `uln_cb_pack.sv:296` | datapath | `seg_chain_unit` | killed | `a_out_beat_size` |
+| M23 | `uln_llr_scale.sv:240` | datapath | `rr_unit` | survived, waived | proved equivalent by eqy |
+| M24 | `uln_dma_split.sv:94` | datapath | `dma_unit` | killed | `a_ar_page` |
+| M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
+| M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
+| M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter` | killed | `a_tag` |
+| M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration and syndrome checks |
+| M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter` | killed | `a_lane_low` |
+| M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit` | killed | `a_piece_shape` |
+
+The segmentation calculator and the concatenator were later split into
+smaller modules. M09, M20 and M22 moved to `uln_cb_pack.sv` and M19 to
+`uln_seg_emit.sv`, and the other four `rtl/seg` rows moved within their
+files. The table holds their new files and lines, and the eight rows were run
+again on the split RTL (`scripts/mutants.py run --only`): all eight were
+killed, by the same checks as listed above. The other 22 rows were not run
+again after the split.
+
+The split is 15 control rows and 15 datapath rows. By unit: `rtl/fe` 6,
+`rtl/dma` 2, `rtl/seg` 8, `rtl/rr` 4, and `rtl/core` 10, of which 5 are in the
+datapath leaves.
