@@ -429,6 +429,14 @@ class uln_tb_env;
     if (e_max >= (64'd1 << 20)) return int'(hdr("ULN_ST_DESC_ERROR"));
     if (uln_tb_segment(tbs, bg2, "zc") > lanes) return int'(hdr("ULN_ST_DESC_ERROR"));
     if (job.value("lbrm") != 0 && job.value("tbs_lbrm") == 0) return int'(hdr("ULN_ST_DESC_ERROR"));
+    if (g / unit < c) return int'(hdr("ULN_ST_DESC_ERROR"));
+    begin
+      longint zc = uln_tb_segment(tbs, bg2, "zc");
+      longint ncb = (bg2 != 0 ? 50 : 66) * zc;
+      if (job.value("lbrm") != 0 && 3 * job.value("tbs_lbrm") / (2 * c) < ncb)
+        ncb = 3 * job.value("tbs_lbrm") / (2 * c);
+      if (ncb <= uln_tb_segment(tbs, bg2, "k") - 2 * zc) return int'(hdr("ULN_ST_DESC_ERROR"));
+    end
     if (job.value("harq") != 0 && c * ((job.vec.n_cb() + 63) / 64 * 64) > harq_stride)
       return int'(hdr("ULN_ST_DESC_ERROR"));
     return -1;
