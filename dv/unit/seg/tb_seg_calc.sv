@@ -213,8 +213,8 @@ module tb_seg_calc;
 
         // dispatch
         job.valid <= 1'b1;
-        job.slot  <= SLOT_W'(slot);
-        job.job   <= make_job(c);
+        job.slot <= SLOT_W'(slot);
+        job.job <= make_job(c);
         harq_stride <= 32'(desc_field[c][F_HARQ_STRIDE]);
         // ready is sampled mid-cycle, the handshake is the next rising edge
         do @(negedge clk); while (!job.ready);
