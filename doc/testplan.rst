@@ -429,7 +429,7 @@ Coverage of findings
    * - R1
      - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock``
    * - R2
-     - ``tb_harq_abort`` (written, fails until the HARQ combiner is integrated)
+     - ``tb_harq_abort``
    * - R3
      - ``tb_quiesce_reset``, ``tb_reset_traffic``
    * - R4
@@ -449,7 +449,7 @@ Coverage of findings
    * - R11
      - ``tb_corner_csi``; fill time is printed by the vector tests but no vector has E of 25,344 or 64,000
    * - R12
-     - ``tb_harq_abort``, ``tb_harq_inv_full`` (written, fail until the HARQ combiner is integrated)
+     - ``tb_harq_abort``, ``tb_harq_inv_full``
    * - R13
      - partly: aborts name sequence numbers throughout ``tb_abort`` and ``tb_abort_race``; the planned case aborts a completed job after software has posted a new job at the same ring index, which must be refused
    * - R14

@@ -98,6 +98,7 @@ complete with status unsupported, and CAPABILITY reports them absent.
 | Cycles per block, BG1, Zc 384, 46 layers, 8 iterations, early termination off, one core | 2,952 measured, 2,952 predicted by the code-table generator | at most 3,369 (2.5 payload bits per clock) | `make run-core_bg1_z384`, `make code-rom` |
 | Payload bits per clock per core on that block | 2.85 | 2.5 | `make run-core_bg1_z384` |
 | The same at the top level, seven back-to-back blocks through the front end, input path and one core | 2,952 cycles per block, 2.854 payload bits per clock | 2.5 | `make run-tb_throughput` |
+| Encoder at the top level, eight back-to-back BG1 Zc 384 encodes of G = 25,344 at Qm 2, between the first and the last record | 50.6 coded bits per cycle | 32 | `make run-tb_encode_throughput` |
 | Model against py3gpp's default floating-point decoder (layered min-sum), BG1 A = 1,352, Zc 64, BPSK, 8 iterations, 1,000 blocks per point, Eb/N0 at FER 0.1, AWGN | model 1.71 dB, py3gpp 2.60 dB | model within 0.3 dB | `make fer` |
 | The same on fast Rayleigh fading with ideal CSI | model 4.57 dB, py3gpp 5.01 dB | model within 0.3 dB | `make fer` |
 | Two transmissions of one redundancy version against one, Eb/N0 -2 to 3 dB | never worse at any point | never worse | `make harq-gain` |
@@ -117,16 +118,6 @@ the reset values of OFFSET_BG1 and OFFSET_BG2.
 Each line is a missing feature, a failing or missing test, a missed target
 or a weakness, with its reason.
 
-- Encoder and rate matcher not built: encode jobs complete as unsupported.
-- HARQ combiner and HARQ lock not built: HARQ jobs complete as unsupported,
-  the HARQ master is held idle, and the tests of the invalid-process rules
-  (design review R2, R12) and of the abort-during-write-back corner case
-  (`tb_harq_abort`, `tb_harq_inv_full`) fail.
-- The HARQ tests (`tb_harq_*` but `tb_harq_none`) and the encode tests
-  (`tb_encode_*` but `tb_encode_none`) run on the default build and fail
-  while the combiner and the encoder are not integrated at the top level,
-  because their jobs complete unsupported and CAPABILITY reports neither
-  unit. They are listed in `dv/known_failing.txt`.
 - The record of a combining job refused as HARQ invalid is not checked for
   its HARQ_INVALID flag, because the interface does not say whether it is
   set.
