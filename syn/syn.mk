@@ -26,10 +26,20 @@ synth-core:
 		ULN_LANES=$(SYN_CORE_LANES),uln_core_top_$(SYN_CORE_LANES))
 
 # the full top with both cores as black boxes, for when the two-core build does not fit the machine
+# The flow's database cannot hold a black box, so the netlist is timed in OpenSTA instead.
+SYN_REST = DESIGN_NAME=uln_top DESIGN_NICKNAME=uln_top_rest ULN_LANES=384 \
+	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cores.tcl
+SYN_REST_DIR = $(abspath $(BUILD))/flow/%s/asap7/uln_top_rest/base
+
 .PHONY: synth-top-rest
 synth-top-rest:
-	$(call syn_run,DESIGN_NAME=uln_top DESIGN_NICKNAME=uln_top_rest ULN_LANES=384 \
-		SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cores.tcl,uln_top_rest)
+	@mkdir -p $(abspath $(BUILD))/flow
+	$(ORFS) WORK_HOME=$(abspath $(BUILD))/flow $(SYN_REST) $(subst %s,results,$(SYN_REST_DIR))/1_2_yosys.v
+	WC_LIB_FILES="$$($(ORFS) $(SYN_REST) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+		RESULTS_DIR=$(subst %s,results,$(SYN_REST_DIR)) REPORTS_DIR=$(subst %s,reports,$(SYN_REST_DIR)) \
+		DESIGN_NAME=uln_top sta -no_splash -exit syn/report_rest.tcl > $(abspath $(BUILD))/flow/uln_top_rest.log
+	@grep -A1000 "^== cells" $(subst %s,reports,$(SYN_REST_DIR))/uln_synth.rpt
+	@grep -qx "setup met" $(subst %s,reports,$(SYN_REST_DIR))/uln_synth.rpt
 
 # decode_one on the macro branch of the RAM wrappers, with the macro models in syn/models
 .PHONY: run-tb_ram_macros
