@@ -158,7 +158,10 @@ Vectors come from the bit-true model. The case set
 ``throughput.vec`` and others) by ``make vectors``, the HARQ set
 (``harq.vec``, ``harq_large.vec``) by ``make harq-cases`` and the encode set
 (``encode_cases.vec``, ``encode_large.vec``, ``encode_loop.vec``) by ``make
-encode-cases``. The test targets depend on these targets. A HARQ job of the
+encode-cases``. The throughput and input-path set (``throughput_harq.vec``,
+``fill.vec``) is written next to the bulk set by ``python3 -m dv.model.gen
+--set tput``, which the targets of ``tb_throughput_harq`` and
+``tb_fill_harq`` run. The test targets depend on these targets. A HARQ job of the
 HARQ set carries ``exp_harq`` lines, the model's soft buffer after the job
 (Ncb bytes per block, blocks in order). The HARQ tests find their cases by
 process number: 1 (one RV twice), 2 (RV 0 then RV 2), 3 and 4 (first
@@ -327,6 +330,51 @@ Tests
      - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. The figure does not fail the test.
      -
      - R8, throughput target
+   * - ``tb_cores_order``
+     - 384
+     - Every multi-block job of ``multiblock.vec`` and ``random.vec`` on the queue each names, with 80% ready and up to 24 cycles of latency on the data master. At least one block must finish before the block ahead of it in its job.
+     -
+     - blocks finishing out of order on two cores
+   * - ``tb_cores_retry``
+     - 384
+     - Every job of ``lanes32.vec`` and ``random.vec`` whose model result used the retry, each followed by the throughput block on another queue. A retry attempt on one core must overlap a decode on the other.
+     -
+     - retry beside a decode
+   * - ``tb_cores_kill``
+     - 384
+     - The multi-block job with the most blocks and retry set, queued behind two throughput blocks and ahead of the other multi-block jobs: an abort once its blocks hold all four banks, an LLR read error in its last block, and an abort while both cores decode it. Every later job must complete against the model.
+     -
+     - kill with blocks in every bank and on both cores
+   * - ``tb_cores_reset``
+     - 384
+     - Reset after both cores have decoded at once for 100 cycles, with random ready and latency on the data master. Both memory ports must drop their bursts, both cores must be idle with free banks, the registers must hold their reset values and no burst may follow for 500 cycles. The multi-block jobs then decode cleanly.
+     -
+     - reset with both cores decoding
+   * - ``tb_cores_queues``
+     - 384
+     - The multi-block jobs, ``large.vec`` and 12 jobs of ``lanes32.vec``, twice over all eight queues, with strict priority on queues 0 and 1 and weights on the others. The cores must decode blocks of different jobs at the same time.
+     -
+     - eight queues over two cores
+   * - ``tb_cores_full``
+     - 384
+     - The multi-block jobs twice on two queues with WREADY held low. Every bank must be loaded and both result buffers held, and no W beat may be taken in the next 2,000 cycles. The jobs then drain.
+     -
+     - banks and result buffers full under write backpressure
+   * - ``tb_cores_random``
+     - full 384
+     - Every job of ``random.vec``, HARQ pairs included, on the shipped build.
+     -
+     - random jobs with HARQ on two cores
+   * - ``tb_throughput_harq``
+     - full 384
+     - The measurement of ``tb_throughput`` on ``throughput_harq.vec``, the same block as a HARQ first transmission, with each of the eight jobs on its own process. Every core must reach 2.5 information bits per clock. Every soft buffer is compared with the model's after its job and again after the last job, and the HARQ master must see writes and no read.
+     -
+     - R8 with HARQ, combining pass beside the cores
+   * - ``tb_fill_harq``
+     - full 384
+     - One BG1 Zc 384 block at E = 64,000 (Qm 2) and at E = 25,344 (Qm 1), each with and without HARQ first transmissions, from ``fill.vec``. The blocks stop early, so the cores take them faster than the input path loads them. Three jobs run one at a time for the latency from the sequencer's fill command to the bank handed over, and twelve are posted together for the interval between banks handed over. Only intervals whose next fill command came before the earlier block left are counted. The mean interval must not exceed 1,476 cycles (half a block time). The latency is printed with its comparison to 1,476 cycles and does not fail the test.
+     -
+     - R11 at the top level
    * - ``tb_harq_combine``
      - full 32
      - Processes 1 and 2 in two rings with a decode job, random ready and latency on both masters, then the pairs again on process 101 in one ring and on process 65,535 from two rings.
@@ -441,13 +489,13 @@ Coverage of findings
    * - R7
      - ``tb_corner_early_term``, ``tb_corner_retry``
    * - R8
-     - ``tb_throughput``; the comparison with the schedule generator's prediction is not made here
+     - ``tb_throughput``, ``tb_throughput_harq``; the comparison with the schedule generator's prediction is not made here
    * - R9
      - ``tb_corner_filler``, ``tb_large``
    * - R10
      - ``tb_corner_early_term``, ``tb_backpressure``
    * - R11
-     - ``tb_corner_csi``; fill time is printed by the vector tests but no vector has E of 25,344 or 64,000
+     - ``tb_corner_csi``, ``tb_fill_harq`` (E of 25,344 and 64,000 at the top level)
    * - R12
      - ``tb_harq_abort``, ``tb_harq_inv_full``
    * - R13
@@ -489,7 +537,9 @@ source lines:
 
 The target for both line and branch coverage is 90 percent of the RTL, and
 every ``cover property`` in the bound checkers and the testbench must be
-hit.
+hit. A cover property is counted once per instance and is hit when any build
+reached it, because a build that leaves a unit out keeps the checker of its
+idle port.
 
 .. list-table::
    :header-rows: 1
@@ -504,10 +554,15 @@ hit.
    * - ``rtl/core/uln_code_rom_pkg.sv``
      - generated constant table, compared with a fresh generation by
        ``code_rom_check``
+   * - mask and power functions of ``uln_crc`` and ``uln_core_crc``, and
+       ``first_level`` of ``uln_qc_shifter`` (by line range)
+     - called only to compute localparams, which Verilator evaluates during
+       elaboration, so their blocks never count at run time
 
 The exclusions are read from ``dv/coverage/exclude.txt``, where each pattern
 carries its reason. A point in a file that is neither under ``rtl/`` nor
-excluded stops the target.
+excluded stops the target, and so does a line range that no longer holds a
+point after an edit of its file.
 
 The target prints a table of units and a verdict line for each figure, and
 writes them to ``$(BUILD)/coverage/summary.txt``. Every uncovered point is

@@ -24,8 +24,19 @@ def read_exclusions(path):
         fields = text.split(None, 1)
         if len(fields) < 2:
             raise CoverageError(f"{path}:{number}: exclusion without a reason")
-        rules.append((fields[0], fields[1]))
+        match = re.fullmatch(r"([^:]+)(?::(\d+)-(\d+))?", fields[0])
+        if not match:
+            raise CoverageError(f"{path}:{number}: unparsed exclusion {fields[0]!r}")
+        lines = (int(match.group(2)), int(match.group(3))) if match.group(2) else None
+        rules.append((fields[0], match.group(1), lines))
     return rules
+
+
+def excluded_by(rules, filename, line):
+    for name, pattern, lines in rules:
+        if fnmatch.fnmatch(filename, pattern) and (lines is None or lines[0] <= line <= lines[1]):
+            return name
+    return None
 
 
 def read_results(path):
@@ -149,7 +160,7 @@ def main():
         if kind == "user":
             users.append((fields, count))
             continue
-        pattern = next((p for p, _ in rules if fnmatch.fnmatch(filename, p)), None)
+        pattern = excluded_by(rules, filename, int(fields["l"]))
         if pattern:
             excluded[pattern] = excluded.get(pattern, 0) + 1
             continue
@@ -189,7 +200,12 @@ def main():
             cells.append(f"{percent(hit, count):6.1f}% ({hit}/{count})" if count else "no points")
         report.append(f"{unit:<8} {cells[0]:>22} {cells[1]:>22}")
     report.append("excluded points: " + ", ".join(
-        f"{pattern} {excluded.get(pattern, 0)}" for pattern, _ in rules))
+        f"{name} {excluded.get(name, 0)}" for name, _, _ in rules))
+
+    # a line range that no longer holds a point has gone stale after an edit
+    for name, _, lines in rules:
+        if lines is not None and not excluded.get(name):
+            errors.append(f"exclusion {name} matches no point")
 
     # uncovered design points
     missed = sorted((f["f"], int(f["l"]), f["t"], f.get("o", ""), f.get("page", ""))
@@ -199,13 +215,19 @@ def main():
             handle.write(f"{filename}:{line} {kind} {comment} {page.split('/')[-1]}"
                          f" | {source_text(filename, line)}\n")
 
-    # cover points
+    # cover points, one per property instance over all builds, because a build that leaves a unit out
+    # keeps an idle copy of its port checker
+    instances = {}
+    for fields, count in users:
+        key = (fields["f"], int(fields["l"]), fields.get("h", ""))
+        instances[key] = instances.get(key, 0) + count
+    users = sorted(instances.items())
     report.append("")
-    hit_users = [(f, c) for f, c in users if c > 0]
+    hit_users = [item for item in users if item[1] > 0]
     report.append(f"cover points hit: {len(hit_users)} of {len(users)}")
-    for fields, count in sorted(users, key=lambda u: (u[0]["f"], int(u[0]["l"]))):
+    for (filename, line, hier), count in users:
         state = f"hit {count}" if count else "MISSED"
-        report.append(f"  {state:<12} {fields['f']}:{fields['l']} {fields.get('h', '')}")
+        report.append(f"  {state:<12} {filename}:{line} {hier}")
 
     # verdict
     report.append("")
