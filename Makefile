@@ -59,8 +59,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # yosys reads the design and refuses latches, loops, undriven and multiply driven nets; CI reads the
 # 32-lane build because the flattened 384-lane check takes over a quarter of an hour
 ELAB_LANES ?= 32
+# yosys defines SYNTHESIS, so the RAM wrappers take their macro branch and the macro models are read
+ELAB_MODELS = $(wildcard syn/models/*.sv)
 .PHONY: elab
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys_$(ELAB_LANES).log -p "read_slang $(RTL_FILES) --top uln_top -G LANES=$(ELAB_LANES); hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys_$(ELAB_LANES).log -p "read_slang $(RTL_FILES) $(ELAB_MODELS) --top uln_top -G LANES=$(ELAB_LANES); hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 	@echo "elab (LANES=$(ELAB_LANES)): no latch, loop, undriven or multiply driven net"

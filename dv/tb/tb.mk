@@ -12,8 +12,9 @@ TB_DESIGN_AXI_CHK := $(wildcard rtl/chk/uln_axi_chk.sv)
 TB_AXI_CHK_FILES := $(if $(TB_DESIGN_AXI_CHK),$(if $(shell grep -ls uln_axi_chk.sv $(TB_CHECKERS) \
 	/dev/null),,$(TB_DESIGN_AXI_CHK)) $(TB_DIR)/uln_tb_axi_chk_bind.sv)
 
-# the build under test has neither encoder nor HARQ combiner
-TB_PARAMS ?= -GJOB_SLOTS=8 -GENCODER_EN=0 -GHARQ_EN=0 -GRETRY_EN=1
+# the shipped default build; the bare build leaves the encoder and the HARQ combiner out
+TB_PARAMS ?= -GJOB_SLOTS=8 -GENCODER_EN=1 -GHARQ_EN=1 -GRETRY_EN=1
+TB_BARE_PARAMS := -GJOB_SLOTS=8 -GENCODER_EN=0 -GHARQ_EN=0 -GRETRY_EN=1
 TB_SEED ?= 7
 
 # decoder cores the build reports in CAPABILITY
@@ -25,8 +26,9 @@ TB_BULK := $(BUILD)/model/vectors
 # builds a BUILD folder of their own, because make does not rebuild a binary when only flags change.
 TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 
-TB_SMALL := $(BUILD)/tb_lanes32/Vuln_tb_top
-TB_LARGE := $(BUILD)/tb_lanes384/Vuln_tb_top
+TB_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
+TB_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
+TB_BARE_SMALL := $(BUILD)/tb_bare_lanes32/Vuln_tb_top
 
 define tb_build
 	@mkdir -p $(dir $@)
@@ -42,6 +44,10 @@ $(TB_SMALL): $(TB_DEPS)
 
 $(TB_LARGE): $(TB_DEPS)
 	$(call tb_build,384)
+
+$(TB_BARE_SMALL): TB_PARAMS := $(TB_BARE_PARAMS)
+$(TB_BARE_SMALL): $(TB_DEPS)
+	$(call tb_build,32)
 
 .PHONY: tb-build
 tb-build: $(TB_SMALL) $(TB_LARGE)

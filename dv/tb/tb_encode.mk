@@ -1,6 +1,3 @@
-# tests on the default build of tb_harq.mk, which this file is read before
-TB_FULL_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
-TB_FULL_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
 TB_ENCODE_CASES := $(addprefix $(TB_CASES)/,encode_cases.vec encode_large.vec encode_loop.vec)
 
 .PHONY: encode-cases
@@ -16,12 +13,11 @@ TESTS += $(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_ENCODE_LARGE_TESTS)) tb_encode_
 
 .PHONY: $(addprefix run-tb_,$(TB_ENCODE_TESTS) $(TB_ENCODE_LARGE_TESTS)) run-tb_encode_none
 
-$(addprefix run-tb_,$(TB_ENCODE_TESTS)): run-tb_%: $(TB_FULL_SMALL) model-cases encode-cases vectors
-	$(call tb_run,tb_$*,$(TB_FULL_SMALL),+test=$*)
+$(addprefix run-tb_,$(TB_ENCODE_TESTS)): run-tb_%: $(TB_SMALL) model-cases encode-cases vectors
+	$(call tb_run,tb_$*,$(TB_SMALL),+test=$*)
 
-$(addprefix run-tb_,$(TB_ENCODE_LARGE_TESTS)): run-tb_%: $(TB_FULL_LARGE) model-cases encode-cases vectors
-	$(call tb_run,tb_$*,$(TB_FULL_LARGE),+test=$* +cycles=6000000)
+$(addprefix run-tb_,$(TB_ENCODE_LARGE_TESTS)): run-tb_%: $(TB_LARGE) model-cases encode-cases vectors
+	$(call tb_run,tb_$*,$(TB_LARGE),+test=$* +cycles=6000000)
 
-# the build of tb.mk leaves the encoder out
-run-tb_encode_none: $(TB_SMALL) model-cases encode-cases
-	$(call tb_run,tb_encode_none,$(TB_SMALL),+test=encode_none)
+run-tb_encode_none: $(TB_BARE_SMALL) model-cases encode-cases
+	$(call tb_run,tb_encode_none,$(TB_BARE_SMALL),+test=encode_none)

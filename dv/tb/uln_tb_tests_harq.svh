@@ -49,12 +49,11 @@
     job.blocks_exact = status == int'(hdr("ULN_ST_BUS_ERROR"));
   endfunction
 
-  // a combining job on an invalid process moves no data; the flag of such a record is not
-  // specified, so either value is taken
+  // a combining job on an invalid process moves no data, and its record carries HARQ_INVALID
   function void harq_expect_invalid(uln_tb_job job);
     job.expect_kind = EXPECT_STATUS;
     job.exp_status = int'(hdr("ULN_ST_HARQ_INVALID"));
-    job.exp_harq_invalid = -1;
+    job.exp_harq_invalid = 1;
     job.no_data = 1;
   endfunction
 
