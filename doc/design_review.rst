@@ -25,7 +25,7 @@ that covers the fix, or says what is still missing.
      - A first transmission on process 5 is aborted halfway through its write-back while a combining job on process 5 waits. The combining job is dispatched on release and mixes two transport blocks.
      - high
      - Invalid-process table in the HARQ lock. A combining job on an entered process completes as HARQ invalid.
-     - ``fe_unit`` (aborted holder with a combining job queued, then a clearing first transmission), ``formal_harq_lock``; the top-level abort during write-back waits for the HARQ combiner
+     - ``tb_harq_abort`` (abort while write-back is held open with a combining job queued behind it, which completes HARQ invalid, then a clearing first transmission), ``tb_harq_inv_full``, ``fe_unit``, ``formal_harq_lock``
    * - R3
      - Reset falls after 20 of 64 W beats. The interconnect waits for 44 beats and stale responses return under reused IDs after reset.
      - high
@@ -75,12 +75,12 @@ that covers the fix, or says what is still missing.
      - A first transmission on a process that holds an older transport block fails its first LLR read before any HARQ write. The process is not marked invalid and a later combining job adds the old soft bits.
      - high
      - Any HARQ job that ends without a successful response to every HARQ write enters its process in the invalid-process table, even with no write issued. A first transmission clears an entry only when it completes with every write successful.
-     - ``fe_unit`` (bus error and aborts before dispatch enter the process, a first transmission clears only at completion); the top-level case waits for the HARQ combiner
+     - ``tb_harq_inv_full`` (LLR read errors before any HARQ write enter the process), ``tb_harq_abort`` (abort while the LLRs are read, then a combining job completes HARQ invalid), ``tb_harq_bus_error``, ``fe_unit``
    * - R13
      - An abort names queue 2, index 5. The job there has just completed and software has posted a new job at index 5, so the abort becomes pending and kills the new job.
      - medium
      - Aborts, slots and pending entries name jobs by a 16-bit per-queue sequence number instead of the ring index. An abort for a consumed number in no slot is refused.
-     - the rule is built (``fe_unit`` and ``tb_abort`` abort by sequence number and refuse aborts of completed jobs); a directed case that reuses the ring index of a completed job is not written yet
+     - ``tb_r13_reuse`` (the ring index of a completed job reused, the abort refused and the new job decoded), ``tb_r13_old_in_slot``, ``tb_seq_wrap``, ``fe_unit``, ``tb_abort``
    * - R14
      - With RV0 covering columns 2 to 26, the rule "parity column below the highest received column" skips layer 4 and loses a received parity column. With a full buffer layer 45 never runs.
      - medium
