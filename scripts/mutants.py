@@ -25,6 +25,8 @@ FOLDER_TESTS = {
     "seg": "seg_chain_unit",
     "rr": "rr_unit",
     "core": "core_lanes32",
+    "harq": "harq_unit",
+    "enc": "encpath_unit",
 }
 FILE_TESTS = {
     "rtl/seg/uln_crc.sv": "seg_crc_unit",
@@ -36,6 +38,9 @@ FILE_TESTS = {
     "rtl/core/uln_cnu_min.sv": "datapath_cnu",
     "rtl/core/uln_cnu_upd.sv": "datapath_cnu",
     "rtl/core/uln_chan_mem.sv": "datapath_chan",
+    "rtl/enc/uln_enc_core.sv": "enc_core_unit",
+    "rtl/enc/uln_enc_bank.sv": "enc_core_unit",
+    "rtl/enc/uln_enc_steps.sv": "enc_core_unit",
 }
 
 # lint run on every mutant, plus the unit's own lint target where it has one
@@ -45,7 +50,17 @@ FOLDER_LINT = {
     "seg": ["lint-default"],
     "rr": ["lint-default", "lint-rr"],
     "core": ["lint-default", "lint-core"],
+    "harq": ["lint-default"],
+    "enc": ["lint-default"],
 }
+FILE_LINT = {
+    "rtl/enc/uln_enc_core.sv": ["lint-default", "lint-enc_core"],
+    "rtl/enc/uln_enc_bank.sv": ["lint-default", "lint-enc_core"],
+    "rtl/enc/uln_enc_steps.sv": ["lint-default", "lint-enc_core"],
+}
+
+# tests that build a 384-lane model, compiled one at a time across rows
+WIDE_TESTS = {"harq_unit", "enc_core_unit", "encpath_unit"}
 
 # RTL-independent inputs of some tests, made once and copied into their rows
 SHARED_GOALS = ["vectors", "build/rr/rr_unit.rr"]
@@ -59,6 +74,9 @@ FOLDER_LISTS = {
     "seg": ["rtl/core/uln_code_rom_pkg.sv", "rtl/seg/seg.f"],
     "rr": ["rtl/rr/rr.f"],
     "core": ["rtl/core/datapath.f", "rtl/core/core.f"],
+    "harq": ["rtl/dma/dma.f", "rtl/core/datapath.f", "rtl/harq/harq.f"],
+    "enc": ["rtl/core/uln_code_rom_pkg.sv", "rtl/core/uln_qc_shifter.sv", "rtl/seg/uln_crc.sv", "rtl/dma/dma.f",
+            "rtl/enc/enc.f"],
 }
 EQUIVALENT = "equivalent"
 
@@ -71,7 +89,7 @@ def test_for(path):
 
 
 def lint_for(path):
-    return FOLDER_LINT[path.split("/")[1]]
+    return FILE_LINT.get(path, FOLDER_LINT[path.split("/")[1]])
 
 
 # operators
@@ -209,12 +227,12 @@ def is_generated(path):
         return "generated" in handle.readline().lower()
 
 
-def candidates(folders):
+def candidates(units):
     found = []
-    for folder in folders:
-        for name in sorted(os.listdir(folder)):
-            path = os.path.join(folder, name)
-            if not name.endswith(".sv") or is_generated(path):
+    for unit in units:
+        paths = [os.path.join(unit, name) for name in sorted(os.listdir(unit))] if os.path.isdir(unit) else [unit]
+        for path in paths:
+            if not path.endswith(".sv") or is_generated(path):
                 continue
             lines = list(code_lines(path))
             # a target that is reset or a single bit is control, as are conditions
@@ -344,6 +362,13 @@ class Runner:
         self.groups = set()
         self.shared_ready = threading.Event()
         self.shared_ok = False
+        self.wide = threading.Semaphore(1)
+
+    def build(self, test, cwd, log):
+        if test not in WIDE_TESTS:
+            return self.command([f"build-{test}"], cwd, log, BUILD_TIMEOUT)
+        with self.wide:
+            return self.command([f"build-{test}"], cwd, log, BUILD_TIMEOUT)
 
     # each make gets its own process group so that a time-out ends the simulator too
     def command(self, goals, cwd, log, timeout):
@@ -457,7 +482,7 @@ def run_row(runner, row):
         status = runner.command([goal], tree, log, LINT_TIMEOUT)
         if status != "ok":
             return finish("not built" if status == "failed" else "timeout", f"{goal} {status}")
-    status = runner.command([f"build-{row['test']}"], tree, log, BUILD_TIMEOUT)
+    status = runner.build(row["test"], tree, log)
     if status != "ok":
         return finish("not built" if status == "failed" else "timeout", f"build {status}")
 
@@ -483,7 +508,7 @@ def run_baseline(runner, test):
         os.remove(log)
     if test in SHARED_TESTS and not add_shared(runner, os.path.join(folder, "tree")):
         return {"test": test, "result": "failed", "seconds": 0}
-    status = runner.command([f"build-{test}"], os.path.join(folder, "tree"), log, BUILD_TIMEOUT)
+    status = runner.build(test, os.path.join(folder, "tree"), log)
     if status == "ok":
         status = runner.command([f"run-{test}"], os.path.join(folder, "tree"), log, runner.args.timeout)
     result = {"ok": "passed", "failed": "failed", "timeout": "timeout"}[status]
