@@ -8,7 +8,7 @@ import numpy as np
 
 from . import channel, code, job as jobmodel, params, ratematch, reference, vecio
 
-BASE_SEED = {"cases": 1, "bulk": 1000, "harq": 2000, "encode": 3000}
+BASE_SEED = {"cases": 1, "bulk": 1000, "harq": 2000, "encode": 3000, "tput": 4000}
 
 
 def model_rate_match(seg, job):
@@ -554,6 +554,23 @@ def build_encode(vs):
             raise AssertionError(f"saturated decode of {job} does not return the payload")
 
 
+def build_tput(vs):
+    J = jobmodel.Job
+    store = jobmodel.HarqStore()
+
+    # the throughput block as a first transmission, its soft buffer expected after the job
+    block = sized(J(tbs=8424, qm=2, report=1, early_term=0, max_iter=8, harq=1, harq_first=1), 1 / 3)
+    harq_decode(vs, "throughput_harq.vec", block, channel_llrs(vs, block, 5.0, 4000)[0], store)
+
+    # one BG1 Zc 384 block at E 64,000 and at 25,344, with and without HARQ; a high SNR stops
+    # the decode early, so the cores take blocks faster than the input path loads them
+    for salt, (qm, g) in enumerate(((2, 64000), (1, 25344))):
+        plain = J(tbs=8424, qm=qm, g=g, report=1)
+        llr, _ = channel_llrs(vs, plain, 8.0, 4100 + salt)
+        vs.decode("fill.vec", plain, llr)
+        harq_decode(vs, "fill.vec", dataclasses.replace(plain, harq=1, harq_first=1), llr, store)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dv.model.gen")
     parser.add_argument("--set", choices=sorted(BASE_SEED), required=True)
@@ -565,7 +582,8 @@ def main(argv=None):
     vs = VectorSet(args.out, command, seed, jobmodel.Registers())
     code.layer_order(1)
     code.layer_order(2)
-    {"cases": build_cases, "bulk": build_bulk, "harq": build_harq, "encode": build_encode}[args.set](vs)
+    {"cases": build_cases, "bulk": build_bulk, "harq": build_harq, "encode": build_encode,
+     "tput": build_tput}[args.set](vs)
     vs.write()
 
 

@@ -434,6 +434,15 @@ class uln_tb_tests;
     foreach (list[i]) all.push_back(list[i]);
     bulk("random_lanes32_encode.vec", list);
     foreach (list[i]) all.push_back(list[i]);
+
+    // a combining job's expected result depends on the job before it on its process, which a
+    // shuffle would reorder, so only first transmissions of HARQ jobs take part here
+    list = all;
+    all.delete();
+    foreach (list[i]) begin
+      if (!(env.harq_en && list[i].get("harq") != 0 && list[i].get("harq_first") == 0))
+        all.push_back(list[i]);
+    end
     all.shuffle();
 
     env.data_mem.set_stress(60, 48);
@@ -1277,7 +1286,14 @@ class uln_tb_tests;
   // cycles per block on the largest BG1 block
   task automatic test_throughput();
     uln_tb_vec list[$];
-    uln_tb_vec vec;
+    bulk("throughput.vec", list);
+    env.reset();
+    env.start(list[0], 8'h01);
+    measure_throughput(list[0], 0);
+  endtask
+
+  // with harq set, every job is a first transmission on a process of its own
+  task automatic measure_throughput(uln_tb_vec vec, bit harq);
     uln_tb_job jobs[$];
     longint unsigned ends[$];
     int blocks = 8;
@@ -1285,8 +1301,6 @@ class uln_tb_tests;
     real per_block;
     real bits_per_clock;
     real per_core;
-    bulk("throughput.vec", list);
-    vec = list[0];
     if (vec.zc != 384 || vec.get(
             "bg2"
         ) != 0 || vec.get(
@@ -1296,11 +1310,9 @@ class uln_tb_tests;
         ) != 8)
       $fatal(1, "FAIL: throughput vector is not a BG1 Zc 384 block at 8 iterations");
 
-    env.reset();
-    env.start(vec, 8'h01);
     set_enable(0);
     for (int i = 0; i < blocks; i++) begin
-      jobs.push_back(make_job(vec, 0, "throughput"));
+      jobs.push_back(harq ? harq_job(vec, 0, i, "throughput") : make_job(vec, 0, "throughput"));
       env.post(jobs[$], i == blocks - 1);
     end
     watch_cores();

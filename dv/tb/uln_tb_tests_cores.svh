@@ -7,6 +7,8 @@
       "cores_reset": test_cores_reset();
       "cores_queues": test_cores_queues();
       "cores_full": test_cores_full();
+      "throughput_harq": test_throughput_harq();
+      "fill_harq": test_fill_harq();
       default: found = 1'b0;
     endcase
   endtask
@@ -433,4 +435,184 @@
     env.data_mem.w_ready_pct = 100;
     env.drain(3_000_000, "after write backpressure");
     stop_watch("write backpressure");
+  endtask
+
+  // the throughput block as HARQ first transmissions, each job on a process of its own
+  task automatic test_throughput_harq();
+    uln_tb_vec list[$];
+    uln_tb_vec vec;
+    int reads = 0;
+    int writes = 0;
+    bulk("throughput_harq.vec", list);
+    vec = list[0];
+    if (vec.get("harq") == 0 || vec.get("harq_first") == 0 || vec.harq.size() != vec.c * vec.n_cb())
+      $fatal(1, "FAIL: throughput_harq.vec is not a first transmission with its soft buffer");
+
+    harq_start(vec, 8'h01);
+    measure_throughput(vec, 1);
+
+    // soft buffers again once every job is done, so no write-back reached another process
+    foreach (env.jobs[i]) begin
+      if (env.jobs[i].vec.harq.size() != 0) env.check_soft_buffer(env.jobs[i]);
+    end
+    foreach (env.harq_mem.bursts[i]) begin
+      if (env.harq_mem.bursts[i].write) writes++;
+      else reads++;
+    end
+    $display("throughput: %0d HARQ write bursts and %0d reads for %0d first transmissions", writes,
+             reads, env.jobs.size());
+    env.check(writes != 0, "no HARQ write-back on the throughput run");
+    env.check(reads == 0, "a first transmission read the HARQ master");
+  endtask
+
+  // half of the 2,952-cycle block time of BG1 Zc 384 at 8 iterations
+  localparam int HALF_BLOCK = 1476;
+
+  // input path events at the top, sampled like the core probe
+  int fill_watch;
+  longint unsigned fill_commands[$];
+  longint unsigned path_loaded[$];
+  longint unsigned banks_handed[$];
+
+  function void sample_fill();
+    longint unsigned now = env.cycle();
+    if (uln_tb_top.u_dut.fill.cmd_valid && uln_tb_top.u_dut.fill.cmd_ready)
+      fill_commands.push_back(now);
+    if (uln_tb_top.u_dut.fill_rr.done_valid) path_loaded.push_back(now);
+    if (uln_tb_top.u_dut.fill.done_valid) banks_handed.push_back(now);
+  endfunction
+
+  // a watch ends with the next one, so a stopped loop never samples into the new lists
+  task automatic watch_fill();
+    int id;
+    fill_watch++;
+    id = fill_watch;
+    fill_commands.delete();
+    path_loaded.delete();
+    banks_handed.delete();
+    fork
+      while (fill_watch == id) begin
+        @(negedge env.axil.vif.clk);
+        if (fill_watch == id) sample_fill();
+      end
+    join_none
+  endtask
+
+  task automatic stop_fill(string what, int blocks);
+    fill_watch++;
+    env.check(
+        fill_commands.size() == blocks && path_loaded.size() == blocks &&
+                  banks_handed.size() == blocks,
+        $sformatf(
+        "%s: %0d blocks, seen %0d fill commands, %0d loaded, %0d handed over",
+        what,
+        blocks,
+        fill_commands.size(),
+        path_loaded.size(),
+        banks_handed.size()
+        ));
+  endtask
+
+  function uln_tb_job fill_job(uln_tb_vec vec, int pid, string what);
+    if (vec.get("harq") != 0) return harq_job(vec, 0, pid, what);
+    return make_job(vec, 0, what);
+  endfunction
+
+  // one block at a time for the latency, then back to back for the interval
+  task automatic fill_case(uln_tb_vec vec);
+    int spaced = 3;
+    int blocks = 12;
+    bit harq = vec.get("harq") != 0;
+    string what = $sformatf("E %0d, HARQ %0d", vec.get("g"), harq);
+    longint unsigned latency_min = '1;
+    longint unsigned latency_max = 0;
+    longint unsigned fill_max = 0;
+    longint unsigned pass_max = 0;
+    longint unsigned gap_sum = 0;
+    longint unsigned gap_max = 0;
+    int gaps = 0;
+    int first_burst;
+    real interval;
+    string verdict;
+
+    if (harq) harq_start(vec, 8'h01);
+    else begin
+      env.reset();
+      env.start(vec, 8'h01);
+    end
+    first_burst = env.harq_mem.bursts.size();
+
+    // latency on an idle input path
+    watch_fill();
+    for (int i = 0; i < spaced; i++) begin
+      env.post(fill_job(vec, i, {what, ", alone"}));
+      env.drain(200_000, what);
+    end
+    stop_fill({what, ", alone"}, spaced);
+    for (int i = 0; i < spaced && i < banks_handed.size() && i < path_loaded.size(); i++) begin
+      longint unsigned latency = banks_handed[i] - fill_commands[i];
+      longint unsigned fill = path_loaded[i] - fill_commands[i];
+      longint unsigned pass = banks_handed[i] - path_loaded[i];
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      if (fill > fill_max) fill_max = fill;
+      if (pass > pass_max) pass_max = pass;
+    end
+
+    // back to back, counting only blocks whose fill command came before the block ahead left
+    set_enable(0);
+    for (int i = 0; i < blocks; i++) begin
+      env.post(fill_job(vec, spaced + i, {what, ", back to back"}), i == blocks - 1);
+    end
+    watch_fill();
+    set_enable(1);
+    env.drain(2_000_000, what);
+    stop_fill({what, ", back to back"}, blocks);
+    for (int i = 1; i < blocks && i < banks_handed.size() && i < fill_commands.size(); i++) begin
+      if (fill_commands[i] > banks_handed[i-1]) continue;
+      gaps++;
+      gap_sum += banks_handed[i] - banks_handed[i-1];
+      if (banks_handed[i] - banks_handed[i-1] > gap_max)
+        gap_max = banks_handed[i] - banks_handed[i-1];
+    end
+    if (harq) begin
+      int writes = 0;
+      for (int i = first_burst; i < env.harq_mem.bursts.size(); i++) begin
+        env.check(env.harq_mem.bursts[i].write, $sformatf(
+                  "%s: a first transmission read the HARQ master", what));
+        if (env.harq_mem.bursts[i].write) writes++;
+      end
+      env.check(writes != 0, $sformatf("%s: no HARQ write-back", what));
+    end
+
+    verdict = latency_max <= HALF_BLOCK ? "met" : "not met";
+    $display(
+        "fill: %s: fill command to bank handed over %0d to %0d cycles (input path up to %0d, pass up to %0d), half a block time %0d: %s",
+        what, latency_min, latency_max, fill_max, pass_max, HALF_BLOCK, verdict);
+    if (gaps < blocks / 2) begin
+      env.fail($sformatf("%s: only %0d of %0d blocks met a busy input path", what, gaps, blocks - 1));
+      return;
+    end
+    interval = real'(gap_sum) / real'(gaps);
+    $display(
+        "fill: %s: %0d blocks back to back, %.1f cycles apart on average, %0d at most, limit %0d",
+        what, gaps, interval, gap_max, HALF_BLOCK);
+    env.check(interval <= real'(HALF_BLOCK), $sformatf(
+              "%s: blocks leave the input path %.1f cycles apart, above half a block time (%0d)",
+              what,
+              interval,
+              HALF_BLOCK
+              ));
+  endtask
+
+  // BG1 Zc 384 blocks at E 64,000 and 25,344, with and without HARQ first transmissions
+  task automatic test_fill_harq();
+    uln_tb_vec list[$];
+    bulk("fill.vec", list);
+    if (list.size() != 4) $fatal(1, "FAIL: fill.vec holds %0d jobs, 4 expected", list.size());
+    foreach (list[i]) begin
+      if (list[i].zc != 384 || list[i].get("bg2") != 0 || list[i].c != 1)
+        $fatal(1, "FAIL: fill.vec job %0d is not one BG1 Zc 384 block", i);
+      fill_case(list[i]);
+    end
   endtask
