@@ -434,6 +434,15 @@ class uln_tb_tests;
     foreach (list[i]) all.push_back(list[i]);
     bulk("random_lanes32_encode.vec", list);
     foreach (list[i]) all.push_back(list[i]);
+
+    // a combining job's expected result depends on the job before it on its process, which a
+    // shuffle would reorder, so only first transmissions of HARQ jobs take part here
+    list = all;
+    all.delete();
+    foreach (list[i]) begin
+      if (!(env.harq_en && list[i].get("harq") != 0 && list[i].get("harq_first") == 0))
+        all.push_back(list[i]);
+    end
     all.shuffle();
 
     env.data_mem.set_stress(60, 48);
