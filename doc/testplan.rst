@@ -133,24 +133,19 @@ When ``rtl/chk/uln_axi_chk.sv`` is present it is bound on both masters as well.
 Builds and running
 ------------------
 
-Two Verilator models are built once each and run every test with plusargs:
-``build/tb_lanes32`` with ``LANES`` 32 and ``build/tb_lanes384`` with
-``LANES`` 384. Both have ``JOB_SLOTS`` 8, ``ENCODER_EN`` 0, ``HARQ_EN`` 0 and
-``RETRY_EN`` 1, matching the build under test. CAPABILITY must report
-``TB_CORES`` decoder cores, 1 for the current build, which instantiates one
-core. A test is run with
-``make run-tb_<name>`` and passes only when the simulator exits with 0 and
-prints ``PASS``. Its log is ``build/tb_<name>/sim.log``. Every run uses
-``+verilator+seed+7``.
+Three Verilator models are built once each and run every test with
+plusargs. ``build/tb_full_lanes32`` and ``build/tb_full_lanes384`` are the
+shipped default build (``JOB_SLOTS`` 8, ``ENCODER_EN``, ``HARQ_EN`` and
+``RETRY_EN`` set) at ``LANES`` 32 and 384. ``build/tb_bare_lanes32`` leaves
+the encoder and the HARQ combiner out and runs ``tb_harq_none`` and
+``tb_encode_none``. CAPABILITY must report ``TB_CORES`` decoder cores, 2 in
+every build. A test is run with ``make run-tb_<name>`` and passes only when
+the simulator exits with 0 and prints ``PASS``. Its log is
+``build/tb_<name>/sim.log``. Every run uses ``+verilator+seed+7``.
 
-The HARQ and encode tests (``dv/tb/tb_harq.mk``, ``dv/tb/tb_encode.mk``)
-run on the default configuration, built as ``build/tb_full_lanes32`` and
-``build/tb_full_lanes384`` with ``ENCODER_EN``, ``HARQ_EN`` and ``RETRY_EN``
-set. These builds program HARQ_BASE to 0xFFF8_0000 and HARQ_STRIDE to
-0x1_A9C0 at start, so process addresses cross the 4 GB line. Their tests
-read CAPABILITY and fail while it does not report the feature they test.
-``tb_harq_none`` and ``tb_encode_none`` run on ``build/tb_lanes32``, which
-has neither unit.
+The HARQ tests program HARQ_BASE to 0xFFF8_0000 and HARQ_STRIDE to 0x1_A9C0
+at start, so process addresses cross the 4 GB line, and read CAPABILITY and
+fail while it does not report the feature they test.
 
 Vectors come from the bit-true model. The case set
 (``dv/tests/cases/lanes32.vec``, ``large.vec``, ``encode.vec``) is made by
@@ -327,7 +322,7 @@ Tests
      - R1 (multi-block)
    * - ``tb_throughput``
      - 384
-     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. The figure does not fail the test.
+     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. A core below 2.5 bits per clock fails the test.
      -
      - R8, throughput target
    * - ``tb_cores_order``
