@@ -326,6 +326,13 @@ for filling a bank with its HARQ pass, so that budget is missed. Because
 each pass overlaps the next fill, blocks still finish 1,154 to 1,155 cycles
 apart when they arrive back to back.
 
+At the top level with a quiet memory (``make run-tb_fill_harq``), a BG1 Zc
+384 block at E_r = 64,000 is filled in 1,088 cycles and combined in 392, so
+it reaches its core 1,480 cycles after its fill command, 4 cycles over the
+budget. Blocks reach the cores 1,005 cycles apart with or without HARQ, and
+both cores keep 2.854 information bits per clock with every job a HARQ first
+transmission (``make run-tb_throughput_harq``).
+
 Encode path
 -----------
 
