@@ -27,9 +27,10 @@ fault.
 
 ## Drawing rows
 
-Rows are drawn by `scripts/mutants.py draw --seed <seed> --count <n>`. The
-script collects every candidate line of `rtl/fe`, `rtl/dma`, `rtl/seg`,
-`rtl/rr` and `rtl/core`, shuffles the whole list once with `shuf`, and takes
+Rows are drawn by `scripts/mutants.py draw --seed <seed> --count <n>
+[<folder or file> ...]`. The script collects every candidate line of the named
+folders and files (`rtl/fe`, `rtl/dma`, `rtl/seg`, `rtl/rr` and `rtl/core` when
+none are named), shuffles the whole list once with `shuf`, and takes
 the first `n/2` control lines (rounded down) and as many datapath lines as
 make up `n`, in shuffled order. The random source for `shuf` is a byte stream
 derived from the seed with SHA-256, so a draw is repeatable. Generated files
@@ -81,6 +82,9 @@ Each operator changes its first match on the line only.
 | `rtl/core/uln_cnu_min.sv`, `uln_cnu_upd.sv` | `datapath_cnu` |
 | `rtl/core/uln_chan_mem.sv` | `datapath_chan` |
 | other `rtl/core/*` | `core_lanes32` |
+| `rtl/harq/*` | `harq_unit` |
+| `rtl/enc/uln_enc_core.sv`, `uln_enc_bank.sv`, `uln_enc_steps.sv` | `enc_core_unit` |
+| other `rtl/enc/*` | `encpath_unit` |
 
 ## Running
 
@@ -89,8 +93,11 @@ of processors by default), each compiling with `MUTANTS_ROW_JOBS` jobs. For
 each row the script copies the tree, applies the fault, runs `make
 lint-default` and the unit's own lint target, builds the test with `make
 build-<test>` and then runs `make run-<test>`. Only the files that the row's
-test needs are built. The model vectors that `rr_unit` reads do not depend on
-the RTL, so they are generated once per run and copied into each row. Each
+test needs are built. The builds of `harq_unit`, `enc_core_unit` and
+`encpath_unit` each contain a 384-lane model, so only one of them is compiled
+at a time across all rows. The model vectors that `rr_unit` reads do not
+depend on the RTL, so they are generated once per run and copied into each
+row. Each
 test used by the table is also run once on an unchanged copy. The target
 prints one line per row and leaves `build/mutants/results.tsv` and a log per
 row in `build/mutants/<id>/run.log`.
@@ -138,8 +145,28 @@ equivalent and waived.
 | M17 | survived | `seg_chain_unit` now runs a third case file in which the first job after reset is killed at dispatch (`chain_cases.py --first-kill 101`) |
 | M23 | survived | equivalent, because `rounded` equal to CH_LLR_MAX gives CH_LLR_MAX in both arms of the clip, proved by eqy and waived |
 
-Every row as of the last run of `make mutants` on an 8-processor machine
-(547 s with the eqy proof run, 361 s with the stored proof reused):
+After the HARQ lock was added, M11 and M13 reported their lines gone and were
+removed. The line of M11 now tests `startable` instead of `waiting`, and the
+text of M13 (`if (!rst_n) begin`) is no longer at line 216 and occurs several
+times in `uln_job_table.sv`. Two draws were then appended and the table was
+committed before any of their rows was run:
+
+| Draw | Over | Rows |
+|---|---|---|
+| seed 38214, 8 rows | `rtl/harq`, `rtl/enc`, `rtl/fe/uln_harq_lock.sv` | M32 to M39 |
+| seed 38215, 2 rows | `rtl/fe`, in place of M11 and M13 | M40, M41 |
+
+The first of these draws gave one row in `rtl/harq` and seven in the encode
+path. None fell in the encoder core or the HARQ lock, so `enc_core_unit` has
+no row yet. M39 survived. It is equivalent, because `block_left` equal to
+CHUNK_BITS gives CHUNK_BITS in both arms of the select, so it was proved by
+eqy and waived. M23 and M39 are the two waivers the table allows.
+
+Note that M34 and M40 change a reset condition whose text occurs several times
+in its file. If that line moves, the row will report its line gone.
+
+Every row as of the last run (the old rows and the new ones were run in two
+passes, see below):
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
@@ -153,9 +180,7 @@ Every row as of the last run of `make mutants` on an 8-processor machine
 | M08 | `uln_regs.sv:578` | datapath | `fe_unit` | killed | ring register reset values |
 | M09 | `uln_cb_pack.sv:119` | control | `seg_chain_unit` | killed | `a_summary_ready` |
 | M10 | `uln_cnu_upd.sv:50` | control | `datapath_cnu` | killed | `a_latency` |
-| M11 | `uln_job_table.sv:158` | datapath | `fe_unit` | killed | cycle watchdog |
 | M12 | `uln_core_issue.sv:180` | control | `core_lanes32` | killed | `a_free_overflow` |
-| M13 | `uln_job_table.sv:216` | control | `fe_unit` | killed | cycle watchdog |
 | M14 | `uln_job_table.sv:400` | control | `fe_unit` | killed | PENDING_ABORT reset values |
 | M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
 | M16 | `uln_core_drain.sv:122` | control | `core_lanes32` | killed | `a_q_ready` |
@@ -173,15 +198,25 @@ Every row as of the last run of `make mutants` on an 8-processor machine
 | M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration and syndrome checks |
 | M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter` | killed | `a_lane_low` |
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit` | killed | `a_piece_shape` |
+| M32 | `uln_harq_reader.sv:53` | control | `harq_unit` | killed | cycle watchdog |
+| M33 | `uln_rm_setup.sv:214` | control | `encpath_unit` | killed | output bytes against the model |
+| M34 | `uln_enc_path.sv:445` | control | `encpath_unit` | killed | cycle watchdog |
+| M35 | `uln_rm_select.sv:119` | control | `encpath_unit` | killed | cycle watchdog |
+| M36 | `uln_rm_setup.sv:213` | datapath | `encpath_unit` | killed | output bytes against the model |
+| M37 | `uln_tb_segment.sv:626` | datapath | `encpath_unit` | killed | `a_load_lanes_zero` |
+| M38 | `uln_rm_setup.sv:196` | datapath | `encpath_unit` | killed | output bytes against the model |
+| M39 | `uln_tb_segment.sv:395` | datapath | `encpath_unit` | survived, waived | proved equivalent by eqy |
+| M40 | `uln_job_table.sv:360` | control | `fe_unit` | killed | cycle watchdog |
+| M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | cycle watchdog |
 
-The segmentation calculator and the concatenator were later split into
-smaller modules. M09, M20 and M22 moved to `uln_cb_pack.sv` and M19 to
-`uln_seg_emit.sv`, and the other four `rtl/seg` rows moved within their
-files. The table holds their new files and lines, and the eight rows were run
-again on the split RTL (`scripts/mutants.py run --only`): all eight were
-killed, by the same checks as listed above. The other 22 rows were not run
-again after the split.
+The M32 testbench stops at its stall limit and then crashes on a null handle
+while printing the block it waits for, so its log ends with `%Error` rather
+than `FAIL`. The failure is the cycle watchdog.
 
-The split is 15 control rows and 15 datapath rows. By unit: `rtl/fe` 6,
-`rtl/dma` 2, `rtl/seg` 8, `rtl/rr` 4, and `rtl/core` 10, of which 5 are in the
-datapath leaves.
+The split is 19 control rows and 19 datapath rows. By unit: `rtl/fe` 6,
+`rtl/dma` 2, `rtl/seg` 8, `rtl/rr` 4, `rtl/core` 10, `rtl/harq` 1 and
+`rtl/enc` 7.
+
+## Run time
+
+RUNTIME
