@@ -219,4 +219,22 @@ The split is 19 control rows and 19 datapath rows. By unit: `rtl/fe` 6,
 
 ## Run time
 
-RUNTIME
+All runs were made on a shared 8-processor machine with `JOBS=4` and
+`MUTANTS_ROW_JOBS=1`, so at most four compile jobs ran at once. Other builds
+kept the load average between 6 and 18, and the times are longer than on an
+idle machine.
+
+| Run | Rows | Wall-clock time |
+|---|---|---|
+| `make mutants` on the table before the new draws | M01 to M31 | 1110 s |
+| `scripts/mutants.py run --only` on the new rows | M32 to M41 | 872 s |
+| `scripts/mutants.py equiv M39` | M39 | 1378 s |
+
+The first run includes the M23 proof, which took 993 s because its stored
+proof no longer matched the sources. The second run is dominated by the
+seven `encpath_unit` rows (about 300 s each), whose two 384-lane builds wait
+for one another across rows. The M39 proof covers 3,132 partitions of
+`uln_tb_segment` and took 23 minutes with two eqy jobs. Both proofs are
+stored after their first pass, so `make mutants` reruns one only when its
+sources change. In a build folder without the stored proofs, as in a fresh CI
+checkout, both run and add about 40 minutes of eqy time beside the rows.
