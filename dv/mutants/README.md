@@ -165,8 +165,8 @@ eqy and waived. M23 and M39 are the two waivers the table allows.
 Note that M34 and M40 change a reset condition whose text occurs several times
 in its file. If that line moves, the row will report its line gone.
 
-Every row as of the last run (the old rows and the new ones were run in two
-passes, see below):
+Every row as of the last run of `make mutants`, which passed (36 killed, 2
+survived and waived, every baseline passed):
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
@@ -226,14 +226,15 @@ idle machine.
 
 | Run | Rows | Wall-clock time |
 |---|---|---|
+| `make mutants` on the final table, with both proofs stored | M01 to M41, 38 rows | 1309 s |
 | `make mutants` on the table before the new draws | M01 to M31 | 1110 s |
 | `scripts/mutants.py run --only` on the new rows | M32 to M41 | 872 s |
 | `scripts/mutants.py equiv M39` | M39 | 1378 s |
 
+The last run spent its final eight minutes on the seven `encpath_unit` rows
+(230 s to 320 s each), whose 384-lane builds wait for one another across rows.
 The first run includes the M23 proof, which took 993 s because its stored
-proof no longer matched the sources. The second run is dominated by the
-seven `encpath_unit` rows (about 300 s each), whose two 384-lane builds wait
-for one another across rows. The M39 proof covers 3,132 partitions of
+proof no longer matched the sources. The M39 proof covers 3,132 partitions of
 `uln_tb_segment` and took 23 minutes with two eqy jobs. Both proofs are
 stored after their first pass, so `make mutants` reruns one only when its
 sources change. In a build folder without the stored proofs, as in a fresh CI
