@@ -221,7 +221,7 @@ The split is 19 control rows and 19 datapath rows. By unit: `rtl/fe` 6,
 
 All runs were made on a shared 8-processor machine with `JOBS=4` and
 `MUTANTS_ROW_JOBS=1`, so at most four compile jobs ran at once. Other builds
-kept the load average between 6 and 18, and the times are longer than on an
+kept the load average between 5 and 18, and the times are longer than on an
 idle machine.
 
 | Run | Rows | Wall-clock time |
