@@ -1,45 +1,56 @@
 # Uelen-LDPC
 
 Uelen-LDPC is a 5G NR LDPC channel-coding subsystem for a base-station
-baseband SoC. It decodes transport blocks with layered offset min-sum on
-decoder cores of up to 384 lanes, takes jobs from eight prioritized
-descriptor rings, moves data over two AXI4 512-bit masters and reports each
-job in a completion ring. The RTL matches the bit-true model in `dv/model`
-exactly.
+baseband SoC. It decodes transport blocks with layered offset min-sum on two
+decoder cores of up to 384 lanes, combines HARQ soft bits against an external
+soft buffer, encodes and rate-matches transport blocks, takes jobs from eight
+prioritized descriptor rings, moves data over two AXI4 512-bit masters and
+reports each job in a completion ring. The RTL matches the bit-true model in
+`dv/model` exactly.
 
 ```
-                 +-------------------------------------------------------------+
-  s_axil  ------>| job front end: registers, 8 rings, slots, abort, completion |--> irq
-                 +------+-------------------------------------------+----------+
-                        | jobs                                      ^ job results
-                        v                                           |
-                 +-------------+   blocks   +-------------+  results  +-------------+
-                 | segmentation|----------->| decode      |---------->| concatenator|
-                 | and params  |            | sequencer   |           | TB CRC      |
-                 +-------------+            +--+-------+--+           +------+------+
-                                     fill cmd  |       | start/result        |
-                                               v       v                     |
-                 +------------------------------+   +----------------------+ |
-                 | input path: LLR scale, CSI,  |-->| decoder core         | |
-                 | de-interleave, de-select,    |   | banks, APP, shifter, | |
-                 | repetition accumulation      |   | check nodes, ET, CRC | |
-                 +--------------^---------------+   +----------------------+ |
-                                | LLR, CSI                                    | payload, reports
-                 +--------------+---------------------------------------------v--------------+
-  m_axi_data <---| data mover: descriptor, LLR, CSI reads; payload, report, completion writes |
-                 +-----------------------------------------------------------------------------+
-  m_axi_harq <--- held idle in this build
+                 +----------------------------------------------------------------+
+  s_axil  ------>| job front end: registers, 8 rings, slots, HARQ lock, abort,    |--> irq
+                 | completion                                                     |
+                 +------+----------------------------------------------+----------+
+                        | jobs                                         ^ job results
+                        v                                              |
+                 +-------------+  decode  +-----------+  results  +----+---------+
+                 | segmentation|--------->| decode    |---------->| concatenator |
+                 | and params  |          | sequencer |           | TB CRC       |
+                 +------+------+          +--+-----+--+           +----+---------+
+                        | encode     fill cmd|     | start/result      |
+                        v                    v     v                   |
+                 +-------------+  +-------------+ +-----------------+  |
+                 | encode path:|  | HARQ        | | decoder core 0  |  |
+                 | TB CRC, seg,|  | combiner    | | decoder core 1  |  |
+                 | QC encoder, |  +------+------+ | banks, APP,     |  |
+                 | rate match, |         |        | shifter, CNUs,  |  |
+                 | interleave  |  +------v------+ | ET, CRC, retry  |  |
+                 +------+------+  | input path: |->                 |  |
+                        |         | LLR scale,  | +-----------------+  |
+                        |         | de-select,  |                      |
+                        |         | accumulate  |                      |
+                        |         +------^------+                      |
+                        | payload, coded | LLR, CSI                    | payload, reports
+                 +------v----------------+-----------------------------v---------+
+  m_axi_data <---| data mover: descriptors, LLR, CSI, payload in and out,         |
+                 | coded bits, reports, completions                              |
+                 +---------------------------------------------------------------+
+  m_axi_harq <---| HARQ data mover: soft-buffer reads and write-back            |
+                 +---------------------------------------------------------------+
 ```
 
 ## Documents
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | ports, registers, rings, descriptor, completion, abort, reset, errors, ordering |
+| `doc/interface.rst` | ports, registers, rings, descriptor, memory layouts, completion, abort, HARQ ownership, reset, errors, ordering |
 | `doc/numerics.rst` | the bit-true definition of every value |
-| `doc/architecture.rst` | units, flows, memories and pipelines |
+| `doc/architecture.rst` | units, flows, memories, pipelines and their measured figures |
 | `doc/design_review.rst` | review findings, fixes and covering tests |
-| `doc/testplan.rst` | tests and their cover points |
+| `doc/testplan.rst` | tests, cover points and coverage collection |
+| `doc/formal.rst` | SymbiYosys proofs, their sizes, engines and depths |
 | `include/uln_regs.h` | register, descriptor, completion and report layouts for software |
 
 ## Build and test
@@ -61,10 +72,22 @@ runs it.
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests, ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
-| `make -f Makefile -f formal/formal.mk formal` | SymbiYosys proofs at small sizes (outside CI, about 14 minutes); see `doc/formal.rst` |
+| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds (outside CI); see `doc/testplan.rst` |
+| `make -f Makefile -f formal/formal.mk formal` | SymbiYosys proofs at small sizes (outside CI, about 20 minutes); see `doc/formal.rst` |
+| `make synth` | OpenROAD flow synthesis of the full default build on ASAP7, timed at the slow corner (see the known issues) |
+| `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes, the build `make pnr` will place |
+| `make synth-top-rest` | the full top with both cores as black boxes, timed in OpenSTA |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
 | `make fer`, `make harq-gain` | model-level error-rate figures (outside CI) |
+
+The shipped default build has `LANES` 384, two decoder cores, and the
+encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
+384 lanes, and a bare build without encoder and combiner at 32 lanes. `make
+synth` and `make synth-core` share `syn/config.mk` and `syn/constraint.sdc`
+(one 450 MHz clock). `make pnr` is planned to place and route one decoder
+core at a reduced lane count from the same files, through the flat-port
+wrapper `uln_core_top`, and does not exist yet.
 
 ## Features
 
@@ -72,32 +95,45 @@ runs it.
   slots, abort by queue and sequence number with a pending-abort table,
   quiesce, a completion ring written only after every data write response,
   and interrupt coalescing by count and timer.
+- HARQ process ownership: a process is held by one job from dispatch to its
+  completion, a waiting job holds back only its own ring, and an
+  invalid-process table marks the buffers of killed HARQ jobs until a first
+  transmission or software clears them.
 - A data mover per AXI4 512-bit master with unaligned start and end, bursts
   split at 4 KB and 64 beats, up to 32 bursts outstanding per direction, and
   error capture per job slot. An error response fails only its own job.
 - Segmentation parameters for both base graphs and every lifting size up to
-  ``LANES``, limited-buffer rate matching, descriptor validation.
+  `LANES`, limited-buffer rate matching, descriptor validation.
 - LLR scaling with per-symbol CSI gain, de-interleaving, de-selection and
   repetition accumulation at 64 LLRs per cycle, filler forcing on read.
-- A layered offset-min-sum decoder core with a generated schedule, column
+- HARQ combining: a per-column pass over each block's circular buffer with
+  read-ahead, saturating add and write-back, skipped read on a first
+  transmission, overlapping the input path's fill of the next block.
+- Two layered offset-min-sum decoder cores with a generated schedule, column
   scoreboard with write forwarding, early termination, iteration cap, retry
-  with a second offset on CB CRC failure, and CB CRC check.
+  with a second offset on CB CRC failure, and CB CRC check. Blocks of one job
+  spread over both cores and return in block order.
 - Payload concatenation at any alignment with TB CRC check, and per-block
   report words.
+- Encoding: TB CRC attach, segmentation with CB CRC and filler, a
+  quasi-cyclic encoder driven by the generated code table, circular-buffer
+  bit selection for every redundancy version with limited-buffer rate
+  matching, bit interleaving, and a G-bit coded output at any alignment.
 - A kill (abort or bus error) flushes the job through every stage, and later
   jobs continue.
-
-Not built yet: the encoder and rate matcher, the HARQ combiner and the HARQ
-lock, and the second decoder core. Jobs that ask for the encoder or for HARQ
-complete with status unsupported, and CAPABILITY reports them absent.
 
 ## Measured results
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
 | Cycles per block, BG1, Zc 384, 46 layers, 8 iterations, early termination off, one core | 2,952 measured, 2,952 predicted by the code-table generator | at most 3,369 (2.5 payload bits per clock) | `make run-core_bg1_z384`, `make code-rom` |
-| Payload bits per clock per core on that block | 2.85 | 2.5 | `make run-core_bg1_z384` |
-| The same at the top level, seven back-to-back blocks through the front end, input path and one core | 2,952 cycles per block, 2.854 payload bits per clock | 2.5 | `make run-tb_throughput` |
+| The same at the top level, both cores busy through the front end, data mover and input path | 2,952 cycles per block per core, 2.854 payload bits per clock per core | 2.5 | `make run-tb_throughput` |
+| The same with every job a HARQ first transmission on its own process | 2,952 cycles per block per core, 2.854 payload bits per clock per core | 2.5 | `make run-tb_throughput_harq` |
+| Input path at the top level, BG1 Zc 384, E_r = 64,000 | blocks handed to the cores 1,005 cycles apart with and without HARQ; from fill command to hand-over 1,090 cycles without HARQ and 1,480 with it (fill 1,088, pass 392) | within half a block time (1,476 cycles) | `make run-tb_fill_harq` |
+| The same at E_r = 25,344 | 401 cycles apart without HARQ and 403 with it; hand-over after 468 and 858 cycles | within half a block time | `make run-tb_fill_harq` |
+| HARQ pass, BG1 Zc 384, 66 columns, unit test with a modelled 1,153-cycle fill | 392 cycles for a first transmission, 401 combining (480 with 70% ready and 20 to 200 cycles of latency); blocks finish 1,154 cycles apart | pass overlapped with the next fill | `make run-harq_unit` |
+| Encoder core, BG1 Zc 384 | 357 cycles from the first column to the coded block, 335 cycles per block back to back | under 800 (32 coded bits per cycle) | `make run-enc_core_unit` |
+| Encode path, BG1 Zc 384, E_r = 25,344, while write beats flow | 56.9 coded bits per cycle at Qm 2, 56.0 at Qm 8 | 32 | `make run-encpath_unit` |
 | Encoder at the top level, eight back-to-back BG1 Zc 384 encodes of G = 25,344 at Qm 2, between the first and the last record | 50.6 coded bits per cycle | 32 | `make run-tb_encode_throughput` |
 | Model against py3gpp's default floating-point decoder (layered min-sum), BG1 A = 1,352, Zc 64, BPSK, 8 iterations, 1,000 blocks per point, Eb/N0 at FER 0.1, AWGN | model 1.71 dB, py3gpp 2.60 dB | model within 0.3 dB | `make fer` |
 | The same on fast Rayleigh fading with ideal CSI | model 4.57 dB, py3gpp 5.01 dB | model within 0.3 dB | `make fer` |
@@ -105,9 +141,13 @@ complete with status unsupported, and CAPABILITY reports them absent.
 | Input path, Zc 384, E = 25,344, Qm 1 | 449 cycles per block | under half a block time | `make run-rr_unit` |
 | Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
-| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | 29 killed, M23 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
-| `.ci/run` on a clean clone | 43 tests passed, 0 failed; 19 minutes with the mutants, 9 without | ten minutes aimed at | `.ci/run` |
-| Yosys elaboration of the 384-lane build | no latch, loop, undriven or multiply driven net (15 minutes) | clean | `make elab ELAB_LANES=384` |
+| Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
+| Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
+| Line and branch coverage of the RTL by 48 top-level tests (the 384-lane two-core, HARQ multi-block and encoder tests not included) | 92.3 percent of lines, 91.4 percent of branches; by unit, lines 86.4 (fe) to 98.5 (dma) percent, branches 86.6 (seg) to 95.3 (rr) percent; 13 of 13 cover properties hit | 90 percent | `make coverage` |
+| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
+| SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make -f Makefile -f formal/formal.mk formal` |
+| `.ci/run` on a clean clone with an empty HOME, lint, elab and test | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `.ci/run` |
+| `make mutants` (the second half of `.ci/run`) | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without them, as on a clean clone | half an hour aimed at for all of CI | `make mutants` |
 
 The model's error-rate figures assume the offsets tuned by `make model-tune`
 (BG1 offset 2, retry offset 3; BG2 offset 3, retry offset 2), which are also
@@ -118,19 +158,73 @@ the reset values of OFFSET_BG1 and OFFSET_BG2.
 Each line is a missing feature, a failing or missing test, a missed target
 or a weakness, with its reason.
 
-- The record of a combining job refused as HARQ invalid is not checked for
-  its HARQ_INVALID flag, because the interface does not say whether it is
-  set.
+- `make synth` has not completed on the full two-core build, and no
+  384-lane core has been synthesized: the full build was stopped after 13
+  minutes of reading the design, and a 384-lane core exceeded a 6 GB memory
+  cap in Yosys after 31 minutes. The best figures are the 192-lane core
+  (+47 ps) and the top without cores (+700 ps) above. A 384-lane core is
+  estimated from those at 560,000 to 610,000 cells, which is not a
+  measurement.
+- The 192-lane core's worst path runs from the termination unit's stop
+  decision to the read enables of the APP and channel RAMs (+47 ps, fanouts
+  of 43, 57 and 27 before buffering), and the channel bank write select fans
+  out to every write mux of a bank (+210 ps at 192 lanes). Both are likely to
+  fail at 384 lanes. Registering the stop before it gates issue and
+  registering the bank write ports are the planned fixes.
+- `rst_n` reaches `s_axil_bvalid` and the other AXI-Lite ready and valid
+  outputs through a gate, because those outputs are held low while reset is
+  asserted. Before placement that input-to-output path shows -475 ps on the
+  unbuffered reset net.
+- `make pnr` does not exist yet. Hold and the fast corner are not checked.
+- Filling a bank and running the HARQ pass in series takes 1,480 cycles at
+  the top level at Zc 384 and E_r = 64,000 (`make run-tb_fill_harq`, quiet
+  memory), 4 above half a block time (1,476), and 1,545 to 1,633 in the
+  combiner's unit test with a slower memory model. The pass overlaps the next
+  block's fill, so blocks still reach the cores 1,005 cycles apart and both
+  cores stay busy, but the latency of one block misses the figure. The top
+  level fills a bank faster (1,088 cycles) than the input path's unit test
+  measures (1,153), and the difference has not been explained.
+- The HARQ pass reads and writes the 64-byte word at a column boundary twice
+  when a column starts inside a beat. It costs nothing at Zc 384 but adds
+  bus beats at other lifting sizes.
+- The encoder's column loader and bit selection move at most Zc bits per
+  cycle, so blocks with Zc below 64 encode well below 32 coded bits per
+  cycle.
+- The encoder core has no read-after-write stall on parity columns. The code
+  table generator refuses a schedule that reads a parity column within 4
+  steps of its write, and the core refuses to elaborate if that gap no
+  longer covers its pipeline.
+- `tb_rw_error_cycle` fails: no write latency it tries brings a read and a
+  write error response of one slot to the data master in the same cycle, so
+  that case is not reached. It is listed in `dv/known_failing.txt`.
+- Coverage is below 90 percent in three units: lines of the front end
+  (86.4) and segmentation (87.3), branches of segmentation (86.6) and the
+  HARQ combiner (88.2). Register writes without the byte-0 strobe, the
+  per-block CRC and tail spill states of the encoder's segmenter, and the
+  RV 1 to 3 arms of the k0 numerator in `uln_seg_calc` are never reached
+  (the last although `tb_corner_rv_mid` passes, so they may be dead logic).
+  `rom_write_edge` in `uln_core_pkg` is never called.
+- Only 13 cover properties exist. Most cover points of the test plan are
+  checked by the tests' own assertions and are not written as `cover
+  property`, so the cover-point figure says little.
 - The HARQ address check counts every posted HARQ job without a record as
   owning its process, so an access to the process of a job still waiting
   for dispatch is not flagged.
-- Only one decoder core is instantiated. The sequencer is written for two
-  (``seg_chain_unit`` runs it with two), but the top level and CAPABILITY
-  have one.
-- `make synth` and `make pnr` do not exist yet, so the 450 MHz clock is
-  unverified. Timing rests on the stage structure only.
-- The coverage target and the SymbiYosys proofs for the HARQ process rule are
-  not built. See `doc/formal.rst` for the proofs that exist.
+- Whether a pending-aborted HARQ job enters the invalid-process table is not
+  tested at the top level.
+- The two-core tests `tb_cores_*` and two directed tests read internal state
+  of the design through the hierarchy (core and sequencer states, job table
+  and data mover signals) to tell which event came first, so a rename there
+  breaks them.
+- The draw for the new units put one mutant row in the HARQ combiner, seven
+  in the encode path and none in the encoder core or the HARQ lock, so those
+  two have no row yet. Without a stored proof, the eqy proofs of the two
+  waived rows (M23, M39) take about 40 minutes of a `make mutants` run.
+- After a stall, `harq_unit` dereferences a null handle while printing its
+  diagnostics, so such a failure ends in a simulator error instead of the
+  testbench's own FAIL line.
+- The HARQ lock proof takes 33 to 57 s alone and has timed out at 120 s on a
+  heavily loaded machine.
 - A check message is at most 31 minus the offset, so a wrong-sign channel
   value of larger magnitude in a degree-one parity column is never
   corrected. Such a block keeps its syndrome flag clear and runs to the cap
@@ -139,21 +233,19 @@ or a weakness, with its reason.
   target names) the model is 0.47 dB worse at FER 0.1 on Rayleigh fading
   with CSI (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
   About 0.15 dB of that comes from the CSI rule, which ignores fades below 1.
-- Descriptor validation does not refuse a TBS_LBRM small enough to give Ncb
-  below K' - 2 Zc, nor a G small enough to give a block E_r = 0. Both pass to
-  the input path untested.
-- No directed test yet aborts a completed job after software has reused its
-  ring index (design review R13). The sequence-number rule that prevents the
-  wrong kill is built and tested through other abort cases.
-- SEQ wrap at 65,536, IRQ_PENDING saturation and an abort meeting an error
-  response in the same cycle have no directed test.
 - The input path loses 13 to 15 percent of its rate at Zc 384 to column
   splits, and at Zc 2 it moves 2 LLRs per cycle. Its set-up time grows with
   Qm (55 cycles at Qm 1, 188 at Qm 8).
 - The data mover merges a read and a write error response of one slot in the
   same cycle into one `slot_error` pulse. The front end only needs one.
-- `make elab` reads the 32-lane build in CI. The 384-lane build passes the
-  same checks but takes about 15 minutes, so it is run by hand.
-- CI takes about 19 minutes against the ten it aims at: 9 for lint, elab and
-  tests, mostly Verilator builds, and 10 for the mutant runs.
-
+- `make elab` reads the 32-lane build in CI. The 384-lane build took about
+  15 minutes before the encoder and the combiner were added and is run by
+  hand.
+- CI takes about an hour against the half hour aimed at: 29 minutes for
+  lint, elab and the tests, mostly Verilator builds and the 384-lane
+  tests, and the rest for the mutant rows and the two eqy proofs. The
+  mutant step was not run to its end on a clean clone. `make coverage`
+  (about 40 minutes from cold on a loaded machine) is kept out of CI for
+  that reason and is run by hand.
+- `uln_dec_core.sv` holds about 510 lines of logic and `uln_rr_ctrl.sv`
+  about 450, near the point where a module is split.
