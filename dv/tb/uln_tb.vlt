@@ -17,7 +17,8 @@ lint_off -rule MULTIDRIVENPROC -file "*dv/tb/uln_tb_axi_mem.sv"
 // the clock and cycle counter start from a known value at time zero
 lint_off -rule PROCASSINIT -file "*dv/tb/uln_tb_top.sv"
 
-// interfaces and checkers carry every AXI signal, and not every one is read
+// interfaces and checkers carry every AXI signal, and the classes keep whole descriptor and
+// register words and a few members for messages, of which only some are read
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*"
 
 // the register driver writes these through a virtual interface
