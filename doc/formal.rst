@@ -2,9 +2,10 @@ Formal proofs
 =============
 
 The formal proofs run SymbiYosys on small configurations of the units where
-simulation is least likely to reach a fault: the saturating adders of the
-datapath, the descriptor and completion paths of the job front end, and the
-APP scoreboard of the decoder core. Each harness in ``formal/`` instantiates
+simulation is least likely to reach a fault: every saturating adder and clip
+of the datapath (LLR scaling, the rate-recovery fold, the HARQ combine, the
+minimum search and the APP update), the descriptor and completion paths of
+the job front end, and the APP scoreboard of the decoder core. Each harness in ``formal/`` instantiates
 the RTL, drives the unit's inputs as free variables, constrains them with
 immediate assumptions and checks immediate assertions. Yosys reads the
 harnesses and the RTL through ``read_slang``. Every property also exists as
@@ -19,7 +20,10 @@ Results
 Run times were measured with the proofs run one after another under the
 ``formal`` target, which took 1,116 s in that run before
 ``formal_harq_lock`` was added, on a machine shared with other builds.
-``formal_harq_lock`` was then run on its own. A time covers every task of the proof. Sizes not listed are
+``formal_harq_lock`` was then run on its own. ``formal_harq_pass``,
+``formal_harq_pass_beats`` and ``formal_llr_scale`` were run one after another
+with their ``run-formal_`` targets at a load average near 30 on eight
+processors. A time covers every task of the proof. Sizes not listed are
 the module defaults. The results are for the RTL as committed with this
 table, and the front-end proofs must be run again after any change in
 ``rtl/fe``.
@@ -62,7 +66,49 @@ table, and the front-end proofs must be run again after any change in
      - abc pdr
      - unbounded
      - proved in 5 s
-     - ``a_soft_range`` in ``formal/uln_formal_rr_accum_chk.sv``
+     - ``a_soft_range`` in ``formal/uln_formal_rr_accum_chk.sv``, bound
+       by ``rtl/chk/uln_rr_accum_bind.sv``
+   * - A HARQ combine of stored value h and received value x gives
+       sat(h + x, 127) in every lane that is neither filler nor outside the
+       column
+     - ``uln_harq_pass``, proof ``formal_harq_pass``
+     - LANES 4 and 1
+     - abc pdr
+     - unbounded
+     - proved in 17 s
+     - ``a_saturating_sum`` in ``rtl/chk/uln_harq_chk.sv``
+   * - No bank write and no HARQ write-back byte carries the code -128
+     - as above
+     - as above
+     - abc pdr
+     - unbounded
+     - proved with the row above
+     - ``a_bank_range`` and ``a_harq_range`` in the same file
+   * - Both HARQ rows above, with two beats of stored bytes per column
+     - ``uln_harq_pass``, proof ``formal_harq_pass_beats``
+     - LANES 66
+     - abc pdr
+     - unbounded
+     - proved in 147 s
+     - as above
+   * - An input byte of -128 is read with magnitude 127, every other byte
+       with its own magnitude
+     - ``uln_llr_scale``, proof ``formal_llr_scale``
+     - 64 LLRs a beat, CSI on or off
+     - smtbmc yices
+     - unbounded, induction at depth 4
+     - proved in 43 s
+     - ``a_scale_magnitude`` in ``rtl/chk/uln_llr_scale_chk.sv``
+   * - The stage-two product v is rounded to (v + 2^13) >> 14 and clipped to
+       31, and the channel LLR is that magnitude with the input's sign and
+       never the code -32
+     - as above
+     - as above
+     - smtbmc yices
+     - unbounded, induction at depth 4
+     - proved with the row above
+     - ``a_scale_clip``, ``a_scale_sign`` and ``a_scale_range`` in the same
+       file
    * - No column is issued while a write of that column is in flight, unless
        the write arrives in the same cycle, and an APP read delivers the
        latest value of its column
@@ -152,7 +198,8 @@ table, and the front-end proofs must be run again after any change in
      - JOB_SLOTS 2, 2 table entries, 2-bit process numbers
      - abc pdr
      - unbounded
-     - proved in 33 s
+     - proved in 33 s alone, 239 s with ``run-formal_harq_lock`` at a
+       load average of 35
      - ``a_harq_one_job``, ``a_harq_one_owner`` and ``a_harq_entry_once`` in
        ``rtl/chk/uln_fe_chk.sv``
 
@@ -167,6 +214,29 @@ all data inputs free, including the bank read data of ``uln_rr_accum``, so
 their results hold whatever the neighbouring units deliver. The minimum
 search is fed whole layers (a first edge starts each layer) with one offset
 per layer.
+
+The HARQ pass harness also leaves the stored bytes, the write engine's ready
+signals and kill free. Its combine check compares each lane of the combine
+stage with sat(h + x, 127) computed at full width from that stage's own
+operands, so it proves the saturation and not the choice of operands (h = 0
+on a first transmission, x = 0 in a column not written). The ``harq_unit``
+test compares the combined values with the model. From 65 lanes a column
+takes two beats of stored bytes, which ``formal_harq_pass_beats`` covers. It
+runs under the ``formal`` target only because it takes close to a minute.
+
+The scaling harness leaves the LLR and CSI bytes, the block context and the
+output ready free. It keeps its own copy of three stages, each loaded on the
+same advance as the pipeline: the magnitude of every input byte, the rounded
+and clipped stage-two product, and that value with the input's sign. Yosys
+cuts both multipliers to free values before the proof, so the clip and the
+sign are proved for every product the stage can hold, and the products
+themselves are not proved. They cannot wrap, because 127 x 4,095 is below
+2^19 and 127 x 4,095 x 255 is below 2^27, the widths of the two product
+registers. The ``rr_unit`` test compares the scaled LLRs, with and without
+CSI, with the model. Induction closes at step 2 and the base case runs to
+depth 4. A fault that shows only after step 4 therefore ends the proof as a
+failed induction without a trace, which fails the test, and the trace is
+found by running the proof at depth 8.
 
 The issue harness connects an APP memory built from ``uln_ram_1r1w`` and
 models the pipeline behind the issue as free writes. A write may come only
@@ -198,6 +268,13 @@ simulation twin pairs each read response with its request address instead.
 When the proofs were written, each passing proof was also run against a copy
 of the RTL with one seeded fault in the checked logic, and each of these runs
 failed. Those fault runs were not repeated for the results above.
+The HARQ combine and scaling proofs were run against seeded faults before
+their results above. ``formal_harq_pass`` failed on a plain 8-bit add in
+place of the saturating combine, and on ``sat_add_soft`` clamping negative
+sums at -128 instead of -127. ``formal_llr_scale`` failed with a trace on
+-128 read as magnitude 0. On a clip that lets 32 through and on a negative
+LLR built from a magnitude with its top bit set, it ended as a failed
+induction at depth 4 and failed with a trace at depth 8.
 
 The two front-end harnesses repeat the submodule wiring of ``uln_job_fe``
 (arbiter, ring fetch, job table and completion writer) instead of
@@ -229,10 +306,30 @@ Running
 The top Makefile does not include ``formal/formal.mk``, so the proofs are run
 as ``make -f Makefile -f formal/formal.mk formal``. The target runs every
 proof and fails when any of them fails, errors, times out, ends undecided or
-has no proof file. Every proof except ``formal_fe_content`` and
-``formal_fe_posted`` is also a test with a limit of two minutes a task, run as
+has no proof file. Every proof except ``formal_fe_content``,
+``formal_fe_posted``, ``formal_harq_pass_beats`` and ``formal_harq_lock`` is
+also a test with a limit of two minutes a task, run as
 ``make -f Makefile -f formal/formal.mk run-formal_cnu_min`` for example.
-Those two run under the ``formal`` target only, with a limit of 30 minutes a
-task, because their run times pass two minutes. Results and logs go to
-``$(BUILD)/formal/``, and the trace of a failed proof is written to its
-folder as a VCD file.
+Those three run under the ``formal`` target only, with a limit of 30 minutes
+a task, because their run times are long or vary with load.
+``formal_harq_lock`` is a test with a limit of 30 minutes, as explained
+below. Results and logs go to ``$(BUILD)/formal/``, and the trace of a
+failed proof is written to its folder as a VCD file. Note that the tests are
+registered in ``formal/formal.mk`` only, so ``make test`` does not run them.
+
+HARQ lock run time
+------------------
+
+``formal_harq_lock`` runs pdr on the lock and the job table with JOB_SLOTS 2,
+2 table entries and 2-bit process numbers. It took 33 to 57 s alone. At a
+load average of 25 to 35 the same proof took 131 s, 149 s, 239 s and 776 s
+(the last two running at the same time), of which pdr itself took 90 s to
+727 s, so the two-minute
+limit was missed more often than not. Three changes were tried at that load.
+With 1-bit process numbers the proof still states every property (two
+processes, two table entries), but pdr proved it once in 55 s and gave no
+result within 400 s on a second run. K-induction with smtbmc yices ended
+undecided at depth 12. Proving the one-job and the dispatch property on
+their own took 89 s and 134 s, no less than the three together. The proof
+therefore keeps its size and engine, and its test has the 30-minute limit
+of the long proofs, a little over twice the longest run measured.

@@ -32,6 +32,12 @@ FORMAL_SBY_fe_progress := fe_progress
 FORMAL_TASKS_fe_progress := bmc
 FORMAL_SBY_harq_lock := harq_lock
 FORMAL_TASKS_harq_lock := prove
+FORMAL_SBY_harq_pass := harq_pass
+FORMAL_TASKS_harq_pass := lanes4 lanes1
+FORMAL_SBY_harq_pass_beats := harq_pass
+FORMAL_TASKS_harq_pass_beats := lanes66
+FORMAL_SBY_llr_scale := llr_scale
+FORMAL_TASKS_llr_scale := prove
 
 # a test must finish within two minutes, the rest run under make formal only
 FORMAL_TEST_LIMIT := 120
@@ -40,9 +46,14 @@ FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_slot fe_entry fe_
   fe_owner fe_ring fe_progress
 FORMAL_ONLY := fe_content fe_posted
 FORMAL_TESTS += harq_lock
+FORMAL_TESTS += harq_pass llr_scale
+FORMAL_ONLY += harq_pass_beats
 FORMAL_ALL := $(FORMAL_TESTS) $(FORMAL_ONLY)
 $(foreach proof,$(FORMAL_TESTS),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_TEST_LIMIT)))
 $(foreach proof,$(FORMAL_ONLY),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_LONG_LIMIT)))
+# pdr on the lock model took from half a minute alone to 13 minutes on a loaded machine, with
+# identical runs an order of magnitude apart, so its test gets the long limit
+FORMAL_LIMIT_harq_lock := $(FORMAL_LONG_LIMIT)
 
 TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 
