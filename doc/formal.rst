@@ -5,11 +5,12 @@ The formal proofs run SymbiYosys on small configurations of the units where
 simulation is least likely to reach a fault: every saturating adder and clip
 of the datapath (LLR scaling, the rate-recovery fold, the HARQ combine, the
 minimum search and the APP update), the descriptor and completion paths of
-the job front end, and the APP scoreboard of the decoder core. Each harness in ``formal/`` instantiates
-the RTL, drives the unit's inputs as free variables, constrains them with
-immediate assumptions and checks immediate assertions. Yosys reads the
-harnesses and the RTL through ``read_slang``. Every property also exists as
-concurrent SVA in a checker that Verilator runs in the unit tests.
+the job front end, and the APP scoreboard of the decoder core. Each harness
+in ``formal/`` instantiates the RTL, drives the unit's inputs as free
+variables, constrains them with immediate assumptions and checks immediate
+assertions. Yosys reads the harnesses and the RTL through ``read_slang``.
+Every property also exists as concurrent SVA in a checker that Verilator
+runs in the unit tests.
 
 A proof labelled unbounded holds in every reachable state. A bounded proof
 holds for every trace of the stated number of cycles from reset.
@@ -222,7 +223,7 @@ operands, so it proves the saturation and not the choice of operands (h = 0
 on a first transmission, x = 0 in a column not written). The ``harq_unit``
 test compares the combined values with the model. From 65 lanes a column
 takes two beats of stored bytes, which ``formal_harq_pass_beats`` covers. It
-runs under the ``formal`` target only because it takes close to a minute.
+runs under the ``formal`` target only because it took 147 s.
 
 The scaling harness leaves the LLR and CSI bytes, the block context and the
 output ready free. It keeps its own copy of three stages, each loaded on the
@@ -310,8 +311,8 @@ has no proof file. Every proof except ``formal_fe_content``,
 ``formal_fe_posted``, ``formal_harq_pass_beats`` and ``formal_harq_lock`` is
 also a test with a limit of two minutes a task, run as
 ``make -f Makefile -f formal/formal.mk run-formal_cnu_min`` for example.
-Those three run under the ``formal`` target only, with a limit of 30 minutes
-a task, because their run times are long or vary with load.
+The first three run under the ``formal`` target only, with a limit of
+30 minutes a task, because their run times pass two minutes.
 ``formal_harq_lock`` is a test with a limit of 30 minutes, as explained
 below. Results and logs go to ``$(BUILD)/formal/``, and the trace of a
 failed proof is written to its folder as a VCD file. Note that the tests are
