@@ -487,6 +487,7 @@ def run_row(runner, row):
         return finish("not built" if status == "failed" else "timeout", f"build {status}")
 
     # only the test's own verdict counts, a wall-clock time-out is no kill
+    run_start = time.time()
     status = runner.command([f"run-{row['test']}"], tree, log, args.timeout)
     result = {"ok": "survived", "failed": "killed", "timeout": "timeout"}[status]
     with open(log) as handle:
@@ -495,9 +496,37 @@ def run_row(runner, row):
         # a make error before the simulator started is a broken run, not a kill
         if "No rule to make target" in run_part or "command not found" in run_part:
             return finish("not built", "test did not reach a verdict")
-        reasons = re.findall(r"^.*(?:FAIL|%Error|%Fatal|[Ww]atchdog|Assertion|Segmentation).*$", run_part, re.M)
-        note = reasons[0].strip()[:160] if reasons else "non-zero exit"
+        verdict = test_verdict(run_part, os.path.join(tree, "build"), run_start)
+        if verdict is None:
+            return finish("crashed", crash_note(run_part))
+        note = verdict
     return finish(result, note)
+
+
+# a kill needs the testbench's FAIL line, its watchdog or an assertion
+VERDICT = re.compile(r"^.*(?:\bFAIL\b|[Ww]atchdog|Assertion failed|%Fatal).*$", re.M)
+# the run recipes of some tests print this line themselves on any non-zero exit
+RECIPE_FAIL = re.compile(r"^FAIL: \S+( at \d+ lanes)? \(exit \d+\)$")
+
+
+def test_verdict(run_part, build, since):
+    texts = [run_part]
+    for folder, _, names in os.walk(build):
+        for name in sorted(names):
+            path = os.path.join(folder, name)
+            if name.endswith(".log") and os.path.getmtime(path) >= since:
+                with open(path, errors="replace") as handle:
+                    texts.append(handle.read())
+    for text in texts:
+        for line in VERDICT.findall(text):
+            if not RECIPE_FAIL.match(line.strip()):
+                return line.strip()[:160]
+    return None
+
+
+def crash_note(run_part):
+    reasons = re.findall(r"^.*(?:%Error|Segmentation|Aborted|core dumped).*$", run_part, re.M)
+    return (reasons[0].strip()[:160] if reasons else "non-zero exit") + ", no verdict from the test"
 
 
 def run_baseline(runner, test):
@@ -652,7 +681,10 @@ def run(args):
     write_results(results)
     counts = {}
     for outcome in results:
-        counts[outcome["result"]] = counts.get(outcome["result"], 0) + 1
+        name = outcome["result"]
+        if name in ("survived", "timeout") and outcome["row"]["waiver"]:
+            name = "waived"
+        counts[name] = counts.get(name, 0) + 1
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
 
     failed = False
@@ -670,6 +702,9 @@ def run(args):
     for outcome in results:
         row = outcome["row"]
         if outcome["result"] in ("survived", "timeout") and not row["waiver"]:
+            failed = True
+        if outcome["result"] == "crashed":
+            print(f"mutants: {row['id']} crashed its test without a verdict, which is no kill")
             failed = True
         if outcome["result"] in ("not built", "line gone"):
             print(f"mutants: {row['id']} {outcome['result']}, remove it from {TABLE}")

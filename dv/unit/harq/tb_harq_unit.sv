@@ -843,17 +843,15 @@ module tb_harq_unit;
         end
       end
       if (cycle - last_progress > STALL_LIMIT) begin
-        report(
-            $sformatf(
-            "no progress for %0d cycles, %0d blocks outstanding", STALL_LIMIT, awaiting_done.size()
-            ));
+        // the verdict goes out before the state dump so that a fault in the dump cannot hide it
+        $display("FAIL: watchdog, no progress for %0d cycles in %s, %0d blocks outstanding", STALL_LIMIT,
+                 scenario_name, awaiting_done.size());
         $display("pass state %s, reader active %0d, entries %0d, master idle %0d, kill %b",
                  dut.u_pass.state.name(), dut.u_reader.active, dut.u_pass.entry_count, master_idle,
                  kill);
         $display("head %s, columns read %0d, issued valid %0d count %0d, rsp valid %0d",
-                 awaiting_done[0].name, dut.u_pass.columns_read, dut.u_pass.count_valid,
-                 dut.u_pass.count, harq_rd[0].rsp_valid);
-        $display("FAIL");
+                 awaiting_done.size() != 0 ? awaiting_done[0].name : "none", dut.u_pass.columns_read,
+                 dut.u_pass.count_valid, dut.u_pass.count, harq_rd[0].rsp_valid);
         $finish;
       end
     end
