@@ -144,7 +144,8 @@ wrapper `uln_core_top`, and does not exist yet.
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
 | Line and branch coverage of the RTL by 48 top-level tests (the 384-lane two-core, HARQ multi-block and encoder tests not included) | 92.3 percent of lines, 91.4 percent of branches; by unit, lines 86.4 (fe) to 98.5 (dma) percent, branches 86.6 (seg) to 95.3 (rr) percent; 13 of 13 cover properties hit | 90 percent | `make coverage` |
-| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
+| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
+| Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make -f Makefile -f formal/formal.mk formal` |
 | `.ci/run` on a clean clone with an empty HOME, lint, elab and test | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `.ci/run` |
 | `make mutants` (the second half of `.ci/run`) | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without them, as on a clean clone | half an hour aimed at for all of CI | `make mutants` |
@@ -216,13 +217,19 @@ or a weakness, with its reason.
   of the design through the hierarchy (core and sequencer states, job table
   and data mover signals) to tell which event came first, so a rename there
   breaks them.
-- The draw for the new units put one mutant row in the HARQ combiner, seven
-  in the encode path and none in the encoder core or the HARQ lock, so those
-  two have no row yet. Without a stored proof, the eqy proofs of the two
-  waived rows (M23, M39) take about 40 minutes of a `make mutants` run.
-- After a stall, `harq_unit` dereferences a null handle while printing its
-  diagnostics, so such a failure ends in a simulator error instead of the
-  testbench's own FAIL line.
+- `make mutants` has not been run on the whole table of 50 rows. M01 to M41
+  were last run before a failed test without a verdict stopped counting as
+  a kill, and M32 and M42 to M53 were run on their own with
+  `scripts/mutants.py run --only`. The 22 minutes given for `make mutants`
+  are from before the twelve new rows, seven of which have 384-lane builds.
+  Without a stored proof, the eqy proofs of the two waived rows (M23, M39)
+  take about 40 minutes of a `make mutants` run.
+- `datapath_chan` leaves the combine port of the channel memory idle, so a
+  fault on that port is caught only through `harq_unit`.
+- In its bank column mismatch messages `harq_unit` prints some soft values
+  as 32-bit numbers (522133279, 0x1F1F1F1F, for one lane), although the
+  lanes compared are 8 bits wide. The messages were seen on mutant runs and
+  the cause was not looked into.
 - The HARQ lock proof takes 33 to 57 s alone and has timed out at 120 s on a
   heavily loaded machine.
 - A check message is at most 31 minus the offset, so a wrong-sign channel

@@ -104,18 +104,26 @@ row in `build/mutants/<id>/run.log`.
 
 | Result | Meaning |
 |---|---|
-| `killed` | the test failed: a check, an assertion or its cycle watchdog |
+| `killed` | the test failed with its own verdict: a `FAIL` line of the testbench, its cycle watchdog, a failed assertion or a `$fatal` |
 | `survived` | the test passed with the fault in place |
+| `crashed` | the test exited non-zero without a verdict, for example on a simulator error, so it is no kill |
 | `timeout` | a step ran past its wall-clock limit (`MUTANTS_TIMEOUT`, 1200 s for the test), which counts as survived until rerun |
 | `not built` | lint or the test build failed, so the row must leave the table |
 | `line gone` | the old text is no longer in the file, so the row must leave the table |
 
+The verdict is looked for in the output of `make run-<test>` and in the
+simulation logs the run wrote. The `FAIL: <test> (exit <n>)` lines that the
+run recipes of `core_lanes32` and `enc_core_unit` print on any non-zero exit
+are not a verdict, since a crash produces them too.
+
 A row whose recorded line has moved is applied where its old text now stands,
 provided that text occurs exactly once in the file. The target fails when a
-row survives or times out without a waiver, when a row did not build or lost
-its line, when more than two rows are waived, when eqy does not prove a row
-waived as equivalent, or when a test fails on the unchanged copy. `scripts/mutants.py prune` removes the rows that the last run
-reported as not built or line gone.
+row survives or times out without a waiver, when a row crashes its test, when
+a row did not build or lost its line, when more than two rows are waived,
+when eqy does not prove a row waived as equivalent, or when a test fails on
+the unchanged copy. The summary line counts waived rows as `waived`.
+`scripts/mutants.py prune` removes the rows that the last run reported as not
+built or line gone.
 
 ## Equivalence proofs
 
@@ -157,16 +165,47 @@ committed before any of their rows was run:
 | seed 38215, 2 rows | `rtl/fe`, in place of M11 and M13 | M40, M41 |
 
 The first of these draws gave one row in `rtl/harq` and seven in the encode
-path. None fell in the encoder core or the HARQ lock, so `enc_core_unit` has
-no row yet. M39 survived. It is equivalent, because `block_left` equal to
-CHUNK_BITS gives CHUNK_BITS in both arms of the select, so it was proved by
-eqy and waived. M23 and M39 are the two waivers the table allows.
+path, and none in the encoder core or the HARQ lock. M39 survived. It is
+equivalent, because `block_left` equal to CHUNK_BITS gives CHUNK_BITS in
+both arms of the select, so it was proved by eqy and waived. M23 and M39
+are the two waivers the table allows.
 
-Note that M34 and M40 change a reset condition whose text occurs several times
-in its file. If that line moves, the row will report its line gone.
+Six more draws were then appended for the files that had no row or one row.
+Each draw covers one file and gives one control and one datapath row. The
+first five were committed together before any of their rows was run. The
+draw over `uln_chan_mem.sv` was made later, because that file was being
+changed, and was committed before its rows were run.
 
-Every row as of the last run of `make mutants`, which passed (36 killed, 2
-survived and waived, every baseline passed):
+| Draw | Over | Rows | Test |
+|---|---|---|---|
+| seed 38216, 2 rows | `rtl/enc/uln_enc_core.sv` | M42, M43 | `enc_core_unit` |
+| seed 38217, 2 rows | `rtl/enc/uln_enc_steps.sv` | M44, M45 | `enc_core_unit` |
+| seed 38218, 2 rows | `rtl/fe/uln_harq_lock.sv` | M46, M47 | `fe_unit` |
+| seed 38219, 2 rows | `rtl/harq/uln_harq_pass.sv` | M48, M49 | `harq_unit` |
+| seed 38220, 2 rows | `rtl/seg/uln_dec_seq.sv` | M50, M51 | `seg_chain_unit` (two cores) |
+| seed 38221, 2 rows | `rtl/core/uln_chan_mem.sv` | M52, M53 | `datapath_chan` |
+
+Every one of the twelve rows was killed by its unit's own test on the first
+run, so no new test case was needed and no row was waived.
+
+M32 was first counted as killed, but `harq_unit` had crashed on a null
+handle while it printed the block it waited for after its stall limit, so
+its log ended with `%Error` and no verdict. The testbench now prints its
+`FAIL: watchdog` line before the state dump and prints no block when none is
+outstanding, and the runner reports a run without a verdict as `crashed`.
+On its rerun M32 was killed by that watchdog line, after the bank checks had
+already reported wrong column values.
+
+Note that M34, M40 and M44 change a reset condition whose text occurs several
+times in its file. If that line moves, the row will report its line gone.
+
+The table below gives every row with its last result. M01 to M41, except
+M32, are from the last full run of `make mutants`, which passed (36 killed,
+2 survived and waived, every baseline passed). That run counted any failed
+test as a kill. Those rows were not rerun with the verdict rule above, but
+the cause recorded for each of their kills is a check, an assertion or the
+watchdog. M32 and M42 onward are from `scripts/mutants.py run --only` with
+the verdict rule, and the baselines of their tests passed:
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
@@ -208,25 +247,41 @@ survived and waived, every baseline passed):
 | M39 | `uln_tb_segment.sv:395` | datapath | `encpath_unit` | survived, waived | proved equivalent by eqy |
 | M40 | `uln_job_table.sv:360` | control | `fe_unit` | killed | cycle watchdog |
 | M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | cycle watchdog |
+| M42 | `uln_enc_core.sv:152` | control | `enc_core_unit` | killed | `a_read_while_valid` |
+| M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit` | killed | codeword columns against the model |
+| M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit` | killed | cycle watchdog |
+| M45 | `uln_enc_steps.sv:182` | datapath | `enc_core_unit` | killed | codeword columns against the model |
+| M46 | `uln_harq_lock.sv:206` | control | `fe_unit` | killed | `a_harq_entry_once` |
+| M47 | `uln_harq_lock.sv:227` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
+| M48 | `uln_harq_pass.sv:220` | control | `harq_unit` | killed | cycle watchdog, after bank column checks |
+| M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit` | killed | bank columns against the model |
+| M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | `a_start_hold` |
+| M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
+| M52 | `uln_chan_mem.sv:95` | control | `datapath_chan` | killed | `a_fill_rd_idle` |
+| M53 | `uln_chan_mem.sv:131` | datapath | `datapath_chan` | killed | `a_rd_lanes` |
 
-The M32 testbench stops at its stall limit and then crashes on a null handle
-while printing the block it waits for, so its log ends with `%Error` rather
-than `FAIL`. The failure is the cycle watchdog.
+The split is 25 control rows and 25 datapath rows. By unit: `rtl/fe` 8,
+`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 12, `rtl/harq` 3 and
+`rtl/enc` 11.
 
-The split is 19 control rows and 19 datapath rows. By unit: `rtl/fe` 6,
-`rtl/dma` 2, `rtl/seg` 8, `rtl/rr` 4, `rtl/core` 10, `rtl/harq` 1 and
-`rtl/enc` 7.
+Note that `datapath_chan` leaves the combine port of `uln_chan_mem` idle, so
+a row on a combine-port line would be caught, if at all, only through
+`harq_unit`, which is not the test the table names for that file. Neither
+chan_mem row fell on such a line.
 
 ## Run time
 
-All runs were made on a shared 8-processor machine with `JOBS=4` and
-`MUTANTS_ROW_JOBS=1`, so at most four compile jobs ran at once. Other builds
-kept the load average between 5 and 18, and the times are longer than on an
-idle machine.
+All runs were made on a shared 8-processor machine. The runs up to M41 used
+`JOBS=4` and `MUTANTS_ROW_JOBS=1`, so at most four compile jobs ran at once,
+while other builds kept the load average between 5 and 18. The runs of M42
+onward used `--jobs 2 --row-jobs 2` at a load average of 20 to 27. The times
+are longer than on an idle machine.
 
 | Run | Rows | Wall-clock time |
 |---|---|---|
-| `make mutants` on the final table, with both proofs stored | M01 to M41, 38 rows | 1309 s |
+| `scripts/mutants.py run --only` with four baselines | M32, M42 to M51 | 1126 s |
+| `scripts/mutants.py run --only` with one baseline | M52, M53 | 118 s |
+| `make mutants` on the table up to M41, with both proofs stored | M01 to M41, 38 rows | 1309 s |
 | `make mutants` on the table before the new draws | M01 to M31 | 1110 s |
 | `scripts/mutants.py run --only` on the new rows | M32 to M41 | 872 s |
 | `scripts/mutants.py equiv M39` | M39 | 1378 s |
