@@ -186,7 +186,9 @@ changed, and was committed before its rows were run.
 | seed 38221, 2 rows | `rtl/core/uln_chan_mem.sv` | M52, M53 | `datapath_chan` |
 
 Every one of the twelve rows was killed by its unit's own test on the first
-run, so no new test case was needed and no row was waived.
+run, so no new test case was needed and no row was waived. M46, M47, M50 and
+M51 were run again after new assertions for the front end and a change to
+`uln_done_arb.sv` came in, and were killed in the same way.
 
 M32 was first counted as killed, but `harq_unit` had crashed on a null
 handle while it printed the block it waited for after its stall limit, so
