@@ -20,20 +20,66 @@ KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/known_failing.txt 2>/dev/null)
 .PHONY: all lint test elab clean
 all: lint test elab
 
-include $(sort $(wildcard rtl/*/*.mk dv/*/*.mk dv/unit/*/*.mk syn/*.mk))
+include $(sort $(wildcard rtl/*/*.mk dv/*/*.mk dv/unit/*/*.mk syn/*.mk formal/*.mk))
+
+# Tests run side by side. One make first builds the inputs of every test, so that no two runs build
+# the same folder at once, and each run then takes them as made (-o). The case files and vectors
+# that make test, make coverage and the mutant copies share are made under a lock beside it.
+TEST_SHARED = vectors model-cases encode-cases harq-cases $(TB_TPUT_VECTORS)
+TEST_SHARED_LOCK := $(BUILD)/shared.lock
+TEST_RESULTS := $(BUILD)/results
+
+# formal proofs are tests too, but run only once when the formal target is also a goal
+TEST_LIST = $(if $(filter formal,$(MAKECMDGOALS)),$(filter-out formal_%,$(TESTS)),$(TESTS))
+
+# the builds of one phase share the processors, so each verilator build gets two compile jobs
+TEST_BUILD_JOBS ?= 2
+
+define test_shared
+	@mkdir -p $(BUILD); flock $(TEST_SHARED_LOCK) $(MAKE) --no-print-directory $(TEST_SHARED)
+endef
+
+# $(1) results folder, $(2) tests, $(3) make arguments of every build and run, $(4) label of the
+# verdict lines
+define test_runs
+	@rm -rf $(1); mkdir -p $(1); touch $(1)/inputs.txt $(1)/order.txt
+	@$(MAKE) --no-print-directory -pq $(3) $(addprefix run-,$(2)) 2>/dev/null \
+	  | awk -v tests="$(strip $(2))" -v shared="$(strip $(TEST_SHARED))" -v inputs=$(1)/inputs.txt \
+	    -v order=$(1)/order.txt -f scripts/test_inputs.awk; true
+	@{ flock $(TEST_SHARED_LOCK) $(MAKE) --no-print-directory $(TEST_SHARED) > $(1)/shared.log 2>&1 \
+	  || echo "shared test inputs failed, see $(1)/shared.log"; } & \
+	if [ -s $(1)/inputs.txt ]; then \
+	  $(MAKE) --no-print-directory -k $(3) JOBS=$(TEST_BUILD_JOBS) $(addprefix -o ,$(TEST_SHARED)) \
+	    $$(sort -u $(1)/inputs.txt) > $(1)/inputs.log 2>&1 \
+	  || echo "some test inputs did not build, see $(1)/inputs.log"; fi; \
+	wait
+	@$(MAKE) --no-print-directory -k TEST_DIR=$(1) TEST_ARGS="$(3)" TEST_LABEL="$(4)" \
+	  $$({ sort -k1,1nr -s $(1)/order.txt | cut -d " " -f 2; printf "%s\n" $(2); } \
+	    | awk '!seen[$$0]++ { print "$(1)/" $$0 ".status" }'); true
+endef
+
+# one run: its status file holds the exit code of run-<test>, the log sits beside it
+ifdef TEST_DIR
+$(TEST_DIR)/%.status:
+	@$(MAKE) --no-print-directory $(TEST_ARGS) $(addprefix -o ,$(TEST_SHARED) $(sort $(file <$(TEST_DIR)/inputs.txt))) \
+	  run-$* > $(TEST_DIR)/$*.log 2>&1; status=$$?; echo $$status > $@; \
+	if [ $$status -eq 0 ]; then echo "$(TEST_LABEL)PASS $*"; \
+	elif echo " $(KNOWN_FAILING) " | grep -q " $* "; then \
+	  echo "$(TEST_LABEL)FAIL $* (known issue)"; tail -n 5 $(TEST_DIR)/$*.log; \
+	else echo "$(TEST_LABEL)FAIL $*"; tail -n 20 $(TEST_DIR)/$*.log; fi
+endif
 
 # every registered test runs, a known failing one is reported but does not fail the target
 test:
-	@mkdir -p $(BUILD)/results; pass=0; fail=0; known=0; \
-	for t in $(TESTS); do \
-	  if $(MAKE) --no-print-directory run-$$t > $(BUILD)/results/$$t.log 2>&1; then \
-	    echo "PASS $$t"; pass=$$((pass+1)); \
-	  elif echo " $(KNOWN_FAILING) " | grep -q " $$t "; then \
-	    echo "FAIL $$t (known issue)"; tail -n 5 $(BUILD)/results/$$t.log; known=$$((known+1)); \
-	  else \
-	    echo "FAIL $$t"; tail -n 20 $(BUILD)/results/$$t.log; fail=$$((fail+1)); \
-	  fi; \
+	$(call test_runs,$(TEST_RESULTS),$(TEST_LIST))
+	@pass=0; fail=0; known=0; \
+	for t in $(TEST_LIST); do \
+	  status=$$(cat $(TEST_RESULTS)/$$t.status 2>/dev/null); \
+	  if [ "$$status" = 0 ]; then pass=$$((pass+1)); \
+	  elif echo " $(KNOWN_FAILING) " | grep -q " $$t "; then known=$$((known+1)); \
+	  else fail=$$((fail+1)); [ -n "$$status" ] || echo "FAIL $$t (no result)"; fi; \
 	done; \
+	$(if $(filter formal,$(MAKECMDGOALS)),echo "formal proofs: run by the formal target";) \
 	echo "known issues failing: $$known (listed in dv/known_failing.txt)"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass+fail+known)) -gt 0 ]
