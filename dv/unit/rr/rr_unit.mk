@@ -28,12 +28,13 @@ $(RR_BUILD)/l%/Vtb_rr_unit: $(RR_SOURCES)
 	$(VERILATOR) $(RR_VFLAGS) $(VFLAGS) $(RR_BUILD)/l$* $(addprefix -f ,$(RR_LISTS)) --top-module tb_rr_unit \
 	  -GLANES=$* > $(RR_BUILD)/l$*.build.log 2>&1 || { tail -n 30 $(RR_BUILD)/l$*.build.log; exit 1; }
 
-# the two simulators are built side by side, each compile being mostly serial
+# the two simulators are built side by side, each compile being mostly serial; the model vectors
+# are a prerequisite of the run, so that make test can make them once for every test
 build-rr_unit:
 	$(MAKE) --no-print-directory -j3 $(RR_BUILD)/l384/Vtb_rr_unit $(RR_BUILD)/l32/Vtb_rr_unit \
-	  $(RR_BUILD)/rr_unit.rr $(RR_MODEL_VECTORS)/.done
+	  $(RR_BUILD)/rr_unit.rr
 
-run-rr_unit: build-rr_unit
+run-rr_unit: build-rr_unit vectors
 	set -o pipefail; $(RR_BUILD)/l384/Vtb_rr_unit +verilator+quiet \
 	  +rr=$(subst $(RR_SPACE),$(RR_COMMA),$(strip $(RR_CASES_L384))) +perf=$(RR_BUILD)/rr_perf.rr \
 	  | tee $(RR_BUILD)/l384.log
