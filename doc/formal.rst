@@ -304,19 +304,19 @@ within 20 minutes, so both are bounded.
 Running
 -------
 
-The top Makefile does not include ``formal/formal.mk``, so the proofs are run
-as ``make -f Makefile -f formal/formal.mk formal``. The target runs every
-proof and fails when any of them fails, errors, times out, ends undecided or
-has no proof file. Every proof except ``formal_fe_content``,
-``formal_fe_posted``, ``formal_harq_pass_beats`` and ``formal_harq_lock`` is
-also a test with a limit of two minutes a task, run as
-``make -f Makefile -f formal/formal.mk run-formal_cnu_min`` for example.
-The first three run under the ``formal`` target only, with a limit of
-30 minutes a task, because their run times pass two minutes.
-``formal_harq_lock`` is a test with a limit of 30 minutes, as explained
-below. Results and logs go to ``$(BUILD)/formal/``, and the trace of a
-failed proof is written to its folder as a VCD file. Note that the tests are
-registered in ``formal/formal.mk`` only, so ``make test`` does not run them.
+``make formal`` runs every task of every proof side by side, the long
+proofs first, and fails when any task fails, errors, times out, ends
+undecided, has no proof file or leaves no verdict. CI runs it. Every proof
+except ``formal_fe_content``, ``formal_fe_posted`` and
+``formal_harq_pass_beats`` is also a test of ``make test`` with a limit of
+two minutes a task, run as ``make run-formal_cnu_min`` for example. Those
+three run under the ``formal`` target only, with a limit of 30 minutes a
+task, because their run times pass two minutes. ``formal_harq_lock`` is a
+test with a limit of 30 minutes, as explained below. A limit is processor
+time of each solver process, and a task also stops after four times its
+limit in wall-clock time. Results and logs go to ``$(BUILD)/formal/``, one
+verdict line a task in its ``.result`` file, and the trace of a failed proof
+is written to its folder as a VCD file.
 
 HARQ lock run time
 ------------------

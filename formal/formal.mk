@@ -39,7 +39,7 @@ FORMAL_TASKS_harq_pass_beats := lanes66
 FORMAL_SBY_llr_scale := llr_scale
 FORMAL_TASKS_llr_scale := prove
 
-# a test must finish within two minutes, the rest run under make formal only
+# a test must finish within two minutes of processor time, the rest run under make formal only
 FORMAL_TEST_LIMIT := 120
 FORMAL_LONG_LIMIT := 1800
 FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_slot fe_entry fe_handoff \
@@ -59,49 +59,68 @@ TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 
 .PHONY: formal $(addprefix run-formal_,$(FORMAL_ALL))
 
-# a failed pdr run leaves only an aiger witness, so the trace is replayed with the yosys
-# simulator, which is much faster here than the smt replay
-define formal_proof
-run-formal_$(1):
-	@mkdir -p $(FORMAL_BUILD)
-	@if [ -z "$(FORMAL_TASKS_$(1))" ] || [ ! -f formal/$(FORMAL_SBY_$(1)).sby ]; then \
-	  echo "FAIL: formal_$(1): no proof file or task"; exit 1; fi
-	@for task in $(FORMAL_TASKS_$(1)); do \
-	  dir=$(FORMAL_BUILD)/$(1)_$$$$task; \
-	  start=$$$$(date +%s); \
-	  timeout $(FORMAL_LIMIT_$(1)) $(SBY) -f -d $$$$dir formal/$(FORMAL_SBY_$(1)).sby $$$$task \
-	    > $$$$dir.log 2>&1; status=$$$$?; \
-	  seconds=$$$$(( $$$$(date +%s) - start )); \
-	  if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $$$$dir.log; then \
-	    echo "formal_$(1) $$$$task: PASS in $$$$seconds s"; \
-	  else \
-	    if [ $$$$status -eq 124 ]; then reason="no result within $(FORMAL_LIMIT_$(1)) s"; \
-	    else reason=$$$$(grep -o "DONE ([A-Z]*" $$$$dir.log | tail -n 1 | cut -c7-); fi; \
-	    grep -E "failed assertion|Assert failed|ERROR|error:" $$$$dir.log | head -n 5; \
-	    if [ -f $$$$dir/engine_0/trace.aiw ]; then \
-	      yosys-witness aiw2yw $$$$dir/engine_0/trace.aiw $$$$dir/model/design_aiger.ywa \
-	        $$$$dir/trace.yw > /dev/null && \
-	      $(YOSYS) -q -p "read_rtlil $$$$dir/model/design_prep.il; \
-	        sim -r $$$$dir/trace.yw -vcd $$$$dir/trace.vcd -hdlname" 2>&1 | head -n 5; \
-	      echo "trace: $$$$dir/trace.vcd"; \
-	    elif [ -f $$$$dir/engine_0/trace.vcd ]; then \
-	      echo "trace: $$$$dir/engine_0/trace.vcd"; \
-	    fi; \
-	    echo "FAIL: formal_$(1) $$$$task: $$$${reason:-no result} after $$$$seconds s, log in $$$$dir.log"; \
-	    exit 1; \
+# one sby task, whose verdict line goes to its .result file. The limit is processor time of each
+# solver process, so that a loaded machine does not fail a proof, with four times as much wall-clock
+# time for a stalled one. A failed pdr run leaves only an aiger witness, so the trace is replayed
+# with the yosys simulator, which is much faster here than the smt replay.
+define formal_task
+.PHONY: formal-task_$(1)_$(2)
+formal-task_$(1)_$(2):
+	@mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_BUILD)/$(1)_$(2).result
+	@if [ ! -f formal/$(FORMAL_SBY_$(1)).sby ]; then \
+	  echo "FAIL: formal_$(1) $(2): no proof file" | tee $(FORMAL_BUILD)/$(1)_$(2).result; exit 1; fi
+	@dir=$(FORMAL_BUILD)/$(1)_$(2); \
+	start=$$$$(date +%s); \
+	( ulimit -t $(FORMAL_LIMIT_$(1)); timeout $$$$((4 * $(FORMAL_LIMIT_$(1)))) \
+	  $(SBY) -f -d $$$$dir formal/$(FORMAL_SBY_$(1)).sby $(2) > $$$$dir.log 2>&1 ); status=$$$$?; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $$$$dir.log; then \
+	  echo "formal_$(1) $(2): PASS in $$$$seconds s" | tee $(FORMAL_BUILD)/$(1)_$(2).result; \
+	else \
+	  if [ $$$$status -eq 124 ]; then reason="no result within $$$$seconds s"; \
+	  elif [ $$$$status -ne 0 ] && [ $$$$status -ne 2 ] && ! grep -q "DONE (" $$$$dir.log; then \
+	    reason="stopped with exit $$$$status, a solver may have used its $(FORMAL_LIMIT_$(1)) s"; \
+	  else reason=$$$$(grep -o "DONE ([A-Z]*" $$$$dir.log | tail -n 1 | cut -c7-); fi; \
+	  grep -E "failed assertion|Assert failed|ERROR|error:" $$$$dir.log | head -n 5; \
+	  if [ -f $$$$dir/engine_0/trace.aiw ]; then \
+	    yosys-witness aiw2yw $$$$dir/engine_0/trace.aiw $$$$dir/model/design_aiger.ywa \
+	      $$$$dir/trace.yw > /dev/null && \
+	    $(YOSYS) -q -p "read_rtlil $$$$dir/model/design_prep.il; \
+	      sim -r $$$$dir/trace.yw -vcd $$$$dir/trace.vcd -hdlname" 2>&1 | head -n 5; \
+	    echo "trace: $$$$dir/trace.vcd"; \
+	  elif [ -f $$$$dir/engine_0/trace.vcd ]; then \
+	    echo "trace: $$$$dir/engine_0/trace.vcd"; \
 	  fi; \
-	done
+	  echo "FAIL: formal_$(1) $(2): $$$${reason:-no result} after $$$$seconds s, log in $$$$dir.log" \
+	    | tee $(FORMAL_BUILD)/$(1)_$(2).result; \
+	  exit 1; \
+	fi
+endef
+
+# a proof passes when every one of its tasks left a PASS verdict; the tasks are its prerequisites,
+# so make -j runs them side by side
+define formal_proof
+$(foreach task,$(FORMAL_TASKS_$(1)),$(eval $(call formal_task,$(1),$(task))))
+run-formal_$(1): $(foreach task,$(FORMAL_TASKS_$(1)),formal-task_$(1)_$(task))
+	@if [ -z "$(FORMAL_TASKS_$(1))" ]; then echo "FAIL: formal_$(1): no task"; exit 1; fi
+	@for task in $(FORMAL_TASKS_$(1)); do \
+	  result=$(FORMAL_BUILD)/$(1)_$$$$task.result; \
+	  grep -q "PASS in" $$$$result 2>/dev/null || { echo "FAIL: formal_$(1) $$$$task: no pass in $$$$result"; exit 1; }; \
+	done; echo PASS
 endef
 
 $(foreach proof,$(FORMAL_ALL),$(eval $(call formal_proof,$(proof))))
 
-# every proof runs, and the target fails when any of them did not pass. The top Makefile does
-# not include this file, so the recursive call names both.
+# every proof runs, the long ones first, and the target fails when any task did not pass
+FORMAL_TASK_TARGETS = $(foreach proof,$(FORMAL_ONLY) $(FORMAL_TESTS),$(addprefix formal-task_$(proof)_,$(FORMAL_TASKS_$(proof))))
+FORMAL_RESULTS = $(foreach proof,$(FORMAL_ALL),$(addprefix $(FORMAL_BUILD)/$(proof)_,$(addsuffix .result,$(FORMAL_TASKS_$(proof)))))
+FORMAL_NO_TASK = $(foreach proof,$(FORMAL_ALL),$(if $(FORMAL_TASKS_$(proof)),,$(proof)))
+
 formal:
-	@failed=""; \
-	for proof in $(FORMAL_ALL); do \
-	  $(MAKE) --no-print-directory -f Makefile -f formal/formal.mk run-formal_$$proof \
-	    || failed="$$failed $$proof"; \
+	@$(MAKE) --no-print-directory -k $(FORMAL_TASK_TARGETS); true
+	@failed="$(FORMAL_NO_TASK)"; \
+	for result in $(FORMAL_RESULTS); do \
+	  grep -q "PASS in" $$result 2>/dev/null || failed="$$failed $$(basename $$result .result)"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
-	echo "formal: every proof passed"
+	echo "formal: $(words $(FORMAL_RESULTS)) tasks of $(words $(FORMAL_ALL)) proofs passed"
