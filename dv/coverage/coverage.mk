@@ -8,30 +8,29 @@ COV_SMALL_TESTS = $(addprefix tb_,$(TB_SMALL_TESTS) $(TB_DIRECTED_SMALL)) tb_cas
 	$(addprefix tb_corner_,$(TB_CORNERS)) tb_encode_none tb_harq_none \
 	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS))
 
-# one 384-lane build only, because the 384-lane builds are the slowest step
-COV_LARGE_TESTS ?= tb_large tb_multiblock
+# one 384-lane build, with the two-core, HARQ multi-block and 384-lane encode tests
+COV_LARGE_TESTS ?= tb_large tb_multiblock $(addprefix tb_,$(TB_CORES_TESTS)) tb_cores_random \
+	tb_harq_multiblock $(addprefix tb_,$(TB_ENCODE_LARGE_TESTS))
 
 COV_TESTS ?= $(COV_SMALL_TESTS) $(COV_LARGE_TESTS)
 COV_LEFT_OUT = $(filter-out $(COV_TESTS),$(filter tb_%,$(TESTS)))
 
 .PHONY: coverage
 
-# the runs share the model vectors of the parent build and keep their own instrumented builds
-coverage: vectors
-	@mkdir -p $(COV_BUILD)/logs
-	@rm -f $(COV_BUILD)/results.txt
+# the runs share the model vectors of the parent build and keep their own instrumented builds; they
+# run side by side like make test
+COV_ARGS = COVERAGE=1 BUILD=$(COV_BUILD) MODEL_BUILD=$(MODEL_BUILD) TB_BULK=$(TB_BULK)
+
+coverage:
+	@mkdir -p $(COV_BUILD); rm -f $(COV_BUILD)/results.txt $(COV_BUILD)/*/coverage.dat
+	$(call test_runs,$(COV_BUILD)/runs,$(COV_TESTS),$(COV_ARGS),coverage run: )
 	@for t in $(COV_TESTS); do \
-	  rm -f $(COV_BUILD)/$$t/coverage.dat; \
-	  if $(MAKE) --no-print-directory COVERAGE=1 BUILD=$(COV_BUILD) MODEL_BUILD=$(MODEL_BUILD) \
-	      TB_BULK=$(TB_BULK) run-$$t > $(COV_BUILD)/logs/$$t.log 2>&1; then \
-	    status=pass; \
-	  elif echo " $(KNOWN_FAILING) " | grep -q " $$t "; then \
-	    status=known_failing; \
-	  else \
-	    status=fail; tail -n 20 $(COV_BUILD)/logs/$$t.log; \
-	  fi; \
+	  case "$$(cat $(COV_BUILD)/runs/$$t.status 2>/dev/null)" in \
+	    0) status=pass ;; \
+	    *) if echo " $(KNOWN_FAILING) " | grep -q " $$t "; then status=known_failing; else status=fail; fi ;; \
+	  esac; \
 	  if [ $$status = pass ] && [ ! -s $(COV_BUILD)/$$t/coverage.dat ]; then status=no_data; fi; \
-	  echo "$$t $$status" | tee -a $(COV_BUILD)/results.txt; \
+	  echo "$$t $$status" >> $(COV_BUILD)/results.txt; \
 	done
 	@data=$$(awk '$$2 == "pass" { print "$(COV_BUILD)/" $$1 "/coverage.dat" }' \
 	  $(COV_BUILD)/results.txt); \
