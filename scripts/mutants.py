@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fcntl
 import hashlib
 import os
 import re
@@ -79,6 +80,8 @@ FOLDER_LISTS = {
             "rtl/enc/enc.f"],
 }
 EQUIVALENT = "equivalent"
+PROOFS = "dv/mutants/proofs.tsv"
+PROOFS_LOCK = threading.Lock()
 
 LINT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
@@ -406,6 +409,29 @@ class Runner:
                     pass
 
 
+class Slots:
+    # rows take a slot of the calling make's jobserver, so they share the processors with the
+    # targets beside them; the first slot is the one make gave this recipe
+    def __init__(self):
+        self.fifo = None
+        self.own = threading.Lock()
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.fifo = os.open(match.group(1), os.O_RDWR)
+
+    def run(self, function, *arguments):
+        token = None
+        if self.fifo is not None and not self.own.acquire(blocking=False):
+            token = os.read(self.fifo, 1)
+        try:
+            return function(*arguments)
+        finally:
+            if token is not None:
+                os.write(self.fifo, token)
+            elif self.fifo is not None:
+                self.own.release()
+
+
 def copy_tree(destination):
     shutil.rmtree(destination, ignore_errors=True)
     shutil.copytree(".", destination, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"), symlinks=True)
@@ -549,12 +575,40 @@ def list_files(path):
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
 
+def eqy_config(top, gold, gate):
+    text = ""
+    for section, files in (("gold", gold), ("gate", gate)):
+        text += f"[{section}]\nread_slang {' '.join(files)} --top {top}\nprep -top {top}\n\n"
+    # yices keeps the identical multiplier cones cheap, where the sat strategy bit-blasts them
+    text += "[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 2\n"
+    return text
+
+
+def read_proofs():
+    proofs = {}
+    if os.path.exists(PROOFS):
+        with open(PROOFS) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3 and fields[0] != "id" and not line.startswith("#"):
+                    proofs[fields[0]] = fields
+    return proofs
+
+
+def write_proof(ident, digest, seconds):
+    # two equiv runs may finish at once
+    with PROOFS_LOCK, open(PROOFS, "a") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        proofs = read_proofs()
+        proofs[ident] = [ident, digest, "proved", str(seconds)]
+        with open(PROOFS, "w") as handle:
+            handle.write("id\tinputs\tresult\tseconds\n")
+            for key in sorted(proofs):
+                handle.write("\t".join(proofs[key]) + "\n")
+
+
 def equivalence(row, jobs):
     # the unit's module with and without the fault, proved equal by eqy
-    folder = os.path.abspath(os.path.join(WORK, row["id"] + "-equiv"))
-    shutil.rmtree(folder, ignore_errors=True)
-    os.makedirs(folder)
-    log = os.path.join(folder, "eqy.log")
     with open(row["file"]) as handle:
         lines = handle.readlines()
     index, _ = locate(lines, row)
@@ -563,39 +617,39 @@ def equivalence(row, jobs):
     top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    gate_file = os.path.join(folder, os.path.basename(row["file"]))
-    with open(gate_file, "w") as handle:
-        handle.writelines(lines)
+    mutated = "".join(lines)
     sources = list_files("rtl/uln.f")
     for entry in FOLDER_LISTS[row["file"].split("/")[1]]:
         sources += list_files(entry) if entry.endswith(".f") else [entry]
-    gold = " ".join(os.path.abspath(source) for source in sources)
-    gate = " ".join(gate_file if source == row["file"] else os.path.abspath(source) for source in sources)
-    text = ""
-    for section, files in (("gold", gold), ("gate", gate)):
-        text += f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n\n"
-    # yices keeps the identical multiplier cones cheap, where the sat strategy bit-blasts them
-    text += "[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 2\n"
-    config = os.path.join(folder, f"{row['id']}.eqy")
-    with open(config, "w") as handle:
-        handle.write(text)
+    gate_name = os.path.join("mutant", os.path.basename(row["file"]))
 
-    # a proof is reused only for the same sources, fault, config and tool versions
-    digest = hashlib.sha256(text.encode())
-    for source in sources + [gate_file]:
+    # the stored result holds only for the same unit sources, fault, config and tool versions
+    digest = hashlib.sha256(eqy_config(top, sources, [gate_name if s == row["file"] else s for s in sources]).encode())
+    for source in sources:
         with open(source, "rb") as handle:
-            digest.update(handle.read())
+            digest.update(source.encode() + b"\0" + handle.read() + b"\0")
+    digest.update(mutated.encode())
     for tool in (["yosys", "-V"], ["eqy", "--version"]):
         if shutil.which(tool[0]) is None:
             return f"not proved, {tool[0]} missing"
         digest.update(subprocess.run(tool, capture_output=True).stdout)
-    stamp = folder + ".proved"
-    if os.path.exists(stamp):
-        with open(stamp) as handle:
-            if handle.read() == digest.hexdigest():
-                return "proved (cached)"
-        os.remove(stamp)
-    with open(log, "w") as handle:
+    stored = read_proofs().get(row["id"])
+    if stored and stored[1] == digest.hexdigest() and stored[2] == "proved":
+        return "proved (stored)"
+
+    folder = os.path.abspath(os.path.join(WORK, row["id"] + "-equiv"))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(os.path.join(folder, "mutant"))
+    gate_file = os.path.join(folder, gate_name)
+    with open(gate_file, "w") as handle:
+        handle.write(mutated)
+    gold = [os.path.abspath(source) for source in sources]
+    gate = [gate_file if source == row["file"] else os.path.abspath(source) for source in sources]
+    config = os.path.join(folder, f"{row['id']}.eqy")
+    with open(config, "w") as handle:
+        handle.write(eqy_config(top, gold, gate))
+    start = time.time()
+    with open(os.path.join(folder, "eqy.log"), "w") as handle:
         status = subprocess.run(
             ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(folder, "work"), config],
             cwd=folder,
@@ -604,9 +658,8 @@ def equivalence(row, jobs):
         ).returncode
     if status != 0:
         return "not proved"
-    with open(stamp, "w") as handle:
-        handle.write(digest.hexdigest())
-    return "proved"
+    write_proof(row["id"], digest.hexdigest(), round(time.time() - start))
+    return f"proved, {PROOFS} updated"
 
 
 def run_equivalence(runner, row):
@@ -644,14 +697,15 @@ def run(args):
     weight = {"rr_unit": 4, "core_lanes32": 3, "fe_unit": 3, "core_bg1_z384": 3}
     ordered = sorted(rows, key=lambda row: -weight.get(row["test"], 1))
     results, baselines, proofs = [], [], []
+    slots = Slots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row in rows:
             if row["waiver"].startswith(EQUIVALENT) and args.baseline:
-                jobs.append(pool.submit(run_equivalence, runner, row))
+                jobs.append(pool.submit(slots.run, run_equivalence, runner, row))
         for test in sorted(tests, key=lambda test: -weight.get(test, 1)):
-            jobs.append(pool.submit(run_baseline, runner, test))
+            jobs.append(pool.submit(slots.run, run_baseline, runner, test))
         for row in ordered:
-            jobs.append(pool.submit(run_row, runner, row))
+            jobs.append(pool.submit(slots.run, run_row, runner, row))
         try:
             for job in concurrent.futures.as_completed(jobs):
                 outcome = job.result()
