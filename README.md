@@ -58,13 +58,14 @@ reports each job in a completion ring. The RTL matches the bit-true model in
 The test command, run by CI:
 
 ```
-make lint elab test
-make mutants
+make -j$(nproc) -O lint elab test coverage formal mutants
 ```
 
-It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-py3gpp 0.6.0, NumPy and SciPy. `.ci/run` installs the Python packages and
-runs it.
+It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy
+with Yices, Python 3 with py3gpp 0.6.0, NumPy and SciPy. `.ci/run` installs
+make, g++, perl and python3-venv where they are missing, puts the Python
+packages in a virtual environment in `build/venv`, fails if a tool of the
+flow image is missing, and runs the command.
 
 | Target | What it does |
 |---|---|
@@ -72,14 +73,37 @@ runs it.
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests, ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
-| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds (outside CI); see `doc/testplan.rst` |
-| `make -f Makefile -f formal/formal.mk formal` | SymbiYosys proofs at small sizes (outside CI, about 20 minutes); see `doc/formal.rst` |
+| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds; see `doc/testplan.rst` |
+| `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
 | `make synth` | OpenROAD flow synthesis of the full default build on ASAP7, timed at the slow corner (see the known issues) |
 | `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes, the build `make pnr` will place |
 | `make synth-top-rest` | the full top with both cores as black boxes, timed in OpenSTA |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
 | `make fer`, `make harq-gain` | model-level error-rate figures (outside CI) |
+
+Every target runs its independent steps side by side within make's job
+count. `make test` and `make coverage` first build the inputs of all their
+tests in one make, so that no two runs build one folder at once, and then
+run the tests, those on 384-lane builds first. Each Verilator build in that
+phase compiles with two jobs (`TEST_BUILD_JOBS`). The case files and model
+vectors shared by the tests, the coverage runs and the mutant copies are
+made once, under a lock. The mutant rows and the proof tasks take their
+slots from the same job server. When `formal` is among the goals, `make
+test` leaves the proofs to it, so that each proof runs once.
+
+The eqy proofs of the mutant rows waived as equivalent are kept in
+`dv/mutants/proofs.tsv`, each with the SHA-256 of its inputs: the sources of
+the row's unit in read order, the mutated file, the eqy script and the Yosys
+and eqy versions. `make mutants` takes a stored proof only when that hash
+matches. A missing or different hash runs eqy, and a pass rewrites the row,
+which is then committed.
+
+`make coverage` runs every 32-lane top-level test and, on one instrumented
+384-lane build, `tb_large`, `tb_multiblock`, the two-core tests,
+`tb_harq_multiblock`, `tb_encode_large` and `tb_encode_throughput`. The
+throughput tests, `tb_kill_multiblock`, `tb_short_g` and the known failing
+`tb_rw_error_cycle` are left out.
 
 The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
@@ -146,7 +170,7 @@ wrapper `uln_core_top`, and does not exist yet.
 | Line and branch coverage of the RTL by 48 top-level tests (the 384-lane two-core, HARQ multi-block and encoder tests not included) | 92.3 percent of lines, 91.4 percent of branches; by unit, lines 86.4 (fe) to 98.5 (dma) percent, branches 86.6 (seg) to 95.3 (rr) percent; 13 of 13 cover properties hit | 90 percent | `make coverage` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
-| SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make -f Makefile -f formal/formal.mk formal` |
+| SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
 | `.ci/run` on a clean clone with an empty HOME, lint, elab and test | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `.ci/run` |
 | `make mutants` (the second half of `.ci/run`) | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without them, as on a clean clone | half an hour aimed at for all of CI | `make mutants` |
 
