@@ -1,5 +1,9 @@
 # SymbiYosys proofs at small sizes, each task of a proof run into its own folder
 
+# the top Makefile includes this file, so it is read once also when named with -f
+ifndef FORMAL_MK
+FORMAL_MK := 1
+
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
@@ -124,3 +128,5 @@ formal:
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
 	echo "formal: $(words $(FORMAL_RESULTS)) tasks of $(words $(FORMAL_ALL)) proofs passed"
+
+endif
