@@ -171,7 +171,8 @@ wrapper `uln_core_top`, and does not exist yet.
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
-| `.ci/run` on a clean clone with an empty HOME, lint, elab and test | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `.ci/run` |
+| Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
+| `.ci/run` on a clean clone with an empty HOME, all six targets side by side | not timed to its end: stopped at 28 minutes on 8 processors shared with other builds (load average about 30), lint done at 8 minutes and elab at 18; see the known issues | half an hour aimed at | `.ci/run` |
 | `make mutants` (the second half of `.ci/run`) | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without them, as on a clean clone | half an hour aimed at for all of CI | `make mutants` |
 
 The model's error-rate figures assume the offsets tuned by `make model-tune`
@@ -272,11 +273,22 @@ or a weakness, with its reason.
 - `make elab` reads the 32-lane build in CI. The 384-lane build took about
   15 minutes before the encoder and the combiner were added and is run by
   hand.
-- CI takes about an hour against the half hour aimed at: 29 minutes for
-  lint, elab and the tests, mostly Verilator builds and the 384-lane
-  tests, and the rest for the mutant rows and the two eqy proofs. The
-  mutant step was not run to its end on a clean clone. `make coverage`
-  (about 40 minutes from cold on a loaded machine) is kept out of CI for
-  that reason and is run by hand.
+- CI with coverage and formal has not been timed to its end. The one
+  clean-clone run of `.ci/run` shared 8 processors with other builds at a
+  load average of about 30. It finished lint after 8 minutes and elab after
+  18, and had used about 800 processor-seconds when it was stopped at 28
+  minutes. An estimate, not a measurement, from the earlier one-at-a-time
+  runs (29 minutes for lint, elab and test with eight compile jobs, 40 for
+  coverage, 22 for the mutant rows on four jobs, 19 for the proofs) puts
+  the six targets at roughly 300 processor-minutes with the eqy proofs
+  stored. That is about 45 minutes on 8 idle processors and about 2 hours
+  30 minutes on 2, past the 120-minute CI limit. A change to a unit of a
+  waived mutant row reruns its eqy proof, which adds up to about 80
+  processor-minutes.
+- Still serial within CI: the model's case and vector generation, which
+  the tests, the coverage runs and the mutant copies wait for, the
+  verilation of each build, each simulation, the mutant rows' 384-lane
+  builds (one at a time, for memory), and the two builds of `make
+  run-harq_unit`.
 - `uln_dec_core.sv` holds about 510 lines of logic and `uln_rr_ctrl.sv`
   about 450, near the point where a module is split.
