@@ -133,9 +133,10 @@ faulty file (gate), and runs eqy on the module that holds the line. Registers
 are matched by name, and each partition is proved with the `sby` strategy
 (smtbmc with yices, induction depth 2), so a pass covers every reachable state.
 The `sat` strategy was slower on the multiplier partitions of
-`uln_llr_scale`. A passing proof is stored with a hash of its sources, fault,
-configuration and tool versions, and is reused only while all of them are
-unchanged.
+`uln_llr_scale`. A passing proof is recorded in `dv/mutants/proofs.tsv`, which
+is committed, with the SHA-256 of the unit's sources, the fault, the
+configuration and the tool versions. `make mutants` reuses it only while that
+hash is unchanged, and otherwise runs eqy again and rewrites the row.
 
 ## Results
 
@@ -293,6 +294,6 @@ The last run spent its final eight minutes on the seven `encpath_unit` rows
 The first run includes the M23 proof, which took 993 s because its stored
 proof no longer matched the sources. The M39 proof covers 3,132 partitions of
 `uln_tb_segment` and took 23 minutes with two eqy jobs. Both proofs are
-stored after their first pass, so `make mutants` reruns one only when its
-sources change. In a build folder without the stored proofs, as in a fresh CI
-checkout, both run and add about 40 minutes of eqy time beside the rows.
+recorded in `dv/mutants/proofs.tsv`, so `make mutants`, also on a fresh CI
+checkout, reruns one only when its inputs change. Without a matching record
+both run and add about 40 minutes of eqy time beside the rows.
