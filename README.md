@@ -173,7 +173,8 @@ wrapper `uln_core_top`, and does not exist yet.
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
 | Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
 | `.ci/run` on a clean clone with an empty HOME, all six targets side by side | not timed to its end: stopped at 28 minutes on 8 processors shared with other builds (load average about 30), lint done at 8 minutes and elab at 18; see the known issues | half an hour aimed at | `.ci/run` |
-| `make mutants` (the second half of `.ci/run`) | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without them, as on a clean clone | half an hour aimed at for all of CI | `make mutants` |
+| `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
+| eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved; 6,139 s on two jobs and 4,326 s on six at a load average of about 30 | every waived row proved | `scripts/mutants.py equiv M23 M39` |
 
 The model's error-rate figures assume the offsets tuned by `make model-tune`
 (BG1 offset 2, retry offset 3; BG2 offset 3, retry offset 2), which are also
