@@ -280,9 +280,9 @@ or a weakness, with its reason.
   18, and had used about 800 processor-seconds when it was stopped at 28
   minutes. An estimate, not a measurement, from the earlier one-at-a-time
   runs (29 minutes for lint, elab and test with eight compile jobs, 40 for
-  coverage, 22 for the mutant rows on four jobs, 19 for the proofs) puts
+  coverage, 22 for 38 mutant rows on four jobs, 19 for the proofs) puts
   the six targets at roughly 300 processor-minutes with the eqy proofs
-  stored. That is about 45 minutes on 8 idle processors and about 2 hours
+  stored, more with the twelve rows added since. That is about 45 minutes on 8 idle processors and about 2 hours
   30 minutes on 2, past the 120-minute CI limit. A change to a unit of a
   waived mutant row reruns its eqy proof, which adds up to about 80
   processor-minutes.
