@@ -19,9 +19,9 @@ run-dma_unit: $(DMA_UNIT_DIR)/Vuln_dma_tb
 	    ! grep -q "^FAIL\|%Error" $(DMA_UNIT_DIR)/run_$$seed.log || exit 1; \
 	done
 
-$(DMA_UNIT_DIR)/Vuln_dma_tb: $(DMA_UNIT_SRC)
+$(DMA_UNIT_DIR)/Vuln_dma_tb: $(DMA_UNIT_SRC) dv/unit/dma/uln_dma_tb_axi.svh
 	@mkdir -p $(DMA_UNIT_DIR)
 	# unused-signal warnings come from testbench bus fields and would bury the log
-	$(VERILATOR) $(VFLAGS) $(DMA_UNIT_DIR) -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL --top-module uln_dma_tb \
+	$(VERILATOR) $(VFLAGS) $(DMA_UNIT_DIR) -Idv/unit/dma -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL --top-module uln_dma_tb \
 		--output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 -o Vuln_dma_tb $(DMA_UNIT_SRC) > $(DMA_UNIT_DIR)/build.log 2>&1 || \
 		{ tail -n 40 $(DMA_UNIT_DIR)/build.log; exit 1; }

@@ -8,7 +8,7 @@ module uln_dma_tb;
   localparam logic [NUM_WR-1:0][31:0] WR_BUF_BEATS = {32'd100, 32'd160, 32'd128, 32'd96};
   localparam int unsigned WINDOW_W = 22;
   localparam int unsigned MEM_BYTES = 1 << WINDOW_W;
-  localparam logic [AXI_ADDR_W-1:0] BASE = 48'h5A5_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] MEM_BASE = 48'h5A5_0000_0000;
   localparam int unsigned PAGE = 4096;
   localparam int unsigned MAX_LEN = 40960;
   localparam longint unsigned CYCLE_LIMIT = 4_000_000;
@@ -45,39 +45,7 @@ module uln_dma_tb;
   always #1 clk = ~clk;
 
   // bus between the block and the memory model
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_BYTES-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [7:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
+  `include "uln_dma_tb_axi.svh"
 
   uln_dma_rd_if rd[NUM_RD] ();
   uln_dma_wr_if wr[NUM_WR] ();
@@ -96,79 +64,11 @@ module uln_dma_tb;
       .rst_n(rst_n),
       .rd(rd),
       .wr(wr),
-      .m_axi_awid(awid),
-      .m_axi_awaddr(awaddr),
-      .m_axi_awlen(awlen),
-      .m_axi_awsize(awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot(awprot),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata(wdata),
-      .m_axi_wstrb(wstrb),
-      .m_axi_wlast(wlast),
-      .m_axi_wvalid(wvalid),
-      .m_axi_wready(wready),
-      .m_axi_bid(bid),
-      .m_axi_bresp(bresp),
-      .m_axi_bvalid(bvalid),
-      .m_axi_bready(bready),
-      .m_axi_arid(arid),
-      .m_axi_araddr(araddr),
-      .m_axi_arlen(arlen),
-      .m_axi_arsize(arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot(arprot),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid(rid),
-      .m_axi_rdata(rdata),
-      .m_axi_rresp(rresp),
-      .m_axi_rlast(rlast),
-      .m_axi_rvalid(rvalid),
-      .m_axi_rready(rready),
+      `ULN_DMA_TB_M_AXI,
       .kill(kill),
       .slot_error(slot_error),
       .slot_busy(slot_busy),
       .idle(idle)
-  );
-
-  uln_dma_tb_mem #(
-      .ID_W(AXI_ID_W),
-      .ADDR_W(AXI_ADDR_W),
-      .DATA_W(AXI_DATA_W),
-      .WINDOW_W(WINDOW_W),
-      .BASE(BASE)
-  ) u_mem (
-      .clk(clk),
-      .rst_n(rst_n),
-      .awid(awid),
-      .awaddr(awaddr),
-      .awlen(awlen),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata(wdata),
-      .wstrb(wstrb),
-      .wlast(wlast),
-      .wvalid(wvalid),
-      .wready(wready),
-      .bid(bid),
-      .bresp(bresp),
-      .bvalid(bvalid),
-      .bready(bready),
-      .arid(arid),
-      .araddr(araddr),
-      .arlen(arlen),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid(rid),
-      .rdata(rdata),
-      .rresp(rresp),
-      .rlast(rlast),
-      .rvalid(rvalid),
-      .rready(rready)
   );
 
   // reference contents and testbench state
@@ -262,7 +162,7 @@ module uln_dma_tb;
   endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] bus_addr(input int unsigned offset);
-    return BASE | AXI_ADDR_W'(offset);
+    return MEM_BASE | AXI_ADDR_W'(offset);
   endfunction
 
   // backdoor access to the model

@@ -18,10 +18,11 @@ ENCPATH_DESIGN := $(shell $(PYTHON) scripts/flist.py rtl/uln.f) rtl/core/uln_cod
 ENCPATH_SEG_FILES := rtl/seg/uln_seg_mul.sv rtl/seg/uln_seg_lift.sv rtl/seg/uln_seg_emit.sv \
   rtl/seg/uln_seg_calc.sv
 ENCPATH_TB := dv/unit/dma/uln_dma_tb_mem.sv dv/unit/encpath/tb_encpath.sv
+ENCPATH_INCLUDES := dv/unit/dma/uln_dma_tb_axi.svh
 ENCPATH_DIR := $(ENCPATH_BUILD)/$(ENCPATH_CORE)
 ENCPATH_SIMS := $(ENCPATH_DIR)/tokens/Vtb_encpath $(ENCPATH_DIR)/seg_calc/Vtb_encpath
 # testbench bus fields leave unused signals that would bury the log
-ENCPATH_VFLAGS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL --top-module tb_encpath --output-split 20000 \
+ENCPATH_VFLAGS := -Idv/unit/dma -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL --top-module tb_encpath --output-split 20000 \
   --output-split-cfuncs 2000 -CFLAGS -O1 -o Vtb_encpath
 
 TESTS += encpath_unit
@@ -33,12 +34,13 @@ $(ENCPATH_CASES)/encpath_cases.txt: dv/unit/encpath/gen_encpath.py $(wildcard dv
 	@mkdir -p $(ENCPATH_CASES)
 	$(PYTHON) dv/unit/encpath/gen_encpath.py --out $(ENCPATH_CASES)
 
-$(ENCPATH_DIR)/tokens/Vtb_encpath: $(ENCPATH_DESIGN) $(ENCPATH_TB) dv/unit/encpath/encpath.mk
+$(ENCPATH_DIR)/tokens/Vtb_encpath: $(ENCPATH_DESIGN) $(ENCPATH_TB) $(ENCPATH_INCLUDES) dv/unit/encpath/encpath.mk
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) $(dir $@) $(ENCPATH_VFLAGS) $(ENCPATH_DESIGN) $(ENCPATH_TB) \
 	  > $(dir $@)build.log 2>&1 || { tail -n 40 $(dir $@)build.log; exit 1; }
 
-$(ENCPATH_DIR)/seg_calc/Vtb_encpath: $(ENCPATH_DESIGN) $(ENCPATH_SEG_FILES) $(ENCPATH_TB) dv/unit/encpath/encpath.mk
+$(ENCPATH_DIR)/seg_calc/Vtb_encpath: $(ENCPATH_DESIGN) $(ENCPATH_SEG_FILES) $(ENCPATH_TB) $(ENCPATH_INCLUDES) \
+    dv/unit/encpath/encpath.mk
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) $(dir $@) $(ENCPATH_VFLAGS) -GSEG_CALC=1 $(ENCPATH_DESIGN) $(ENCPATH_SEG_FILES) \
 	  $(ENCPATH_TB) > $(dir $@)build.log 2>&1 || { tail -n 40 $(dir $@)build.log; exit 1; }

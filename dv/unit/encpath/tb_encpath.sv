@@ -6,7 +6,7 @@ module tb_encpath #(
 
   localparam int unsigned LANES = 384;
   localparam int unsigned WINDOW_W = 22;
-  localparam logic [AXI_ADDR_W-1:0] BASE = 48'h5A5_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] MEM_BASE = 48'h5A5_0000_0000;
   localparam int unsigned PAYLOAD_MAX = 1 << 16;
   localparam int unsigned EXPECT_MAX = 1 << 17;
   localparam int unsigned MAX_CASES = 64;
@@ -60,39 +60,7 @@ module tb_encpath #(
   logic dma_idle;
 
   // AXI between the data mover and the memory model
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_BYTES-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [7:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
+  `include "uln_dma_tb_axi.svh"
 
   uln_enc_path #(
       .LANES(LANES)
@@ -149,79 +117,11 @@ module tb_encpath #(
       .rst_n(rst_n),
       .rd(rd),
       .wr(wr),
-      .m_axi_awid(awid),
-      .m_axi_awaddr(awaddr),
-      .m_axi_awlen(awlen),
-      .m_axi_awsize(awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot(awprot),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata(wdata),
-      .m_axi_wstrb(wstrb),
-      .m_axi_wlast(wlast),
-      .m_axi_wvalid(wvalid),
-      .m_axi_wready(wready),
-      .m_axi_bid(bid),
-      .m_axi_bresp(bresp),
-      .m_axi_bvalid(bvalid),
-      .m_axi_bready(bready),
-      .m_axi_arid(arid),
-      .m_axi_araddr(araddr),
-      .m_axi_arlen(arlen),
-      .m_axi_arsize(arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot(arprot),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid(rid),
-      .m_axi_rdata(rdata),
-      .m_axi_rresp(rresp),
-      .m_axi_rlast(rlast),
-      .m_axi_rvalid(rvalid),
-      .m_axi_rready(rready),
+      `ULN_DMA_TB_M_AXI,
       .kill(kill),
       .slot_error(slot_error),
       .slot_busy(slot_busy),
       .idle(dma_idle)
-  );
-
-  uln_dma_tb_mem #(
-      .ID_W(AXI_ID_W),
-      .ADDR_W(AXI_ADDR_W),
-      .DATA_W(AXI_DATA_W),
-      .WINDOW_W(WINDOW_W),
-      .BASE(BASE)
-  ) u_mem (
-      .clk(clk),
-      .rst_n(rst_n),
-      .awid(awid),
-      .awaddr(awaddr),
-      .awlen(awlen),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata(wdata),
-      .wstrb(wstrb),
-      .wlast(wlast),
-      .wvalid(wvalid),
-      .wready(wready),
-      .bid(bid),
-      .bresp(bresp),
-      .bvalid(bvalid),
-      .bready(bready),
-      .arid(arid),
-      .araddr(araddr),
-      .arlen(arlen),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid(rid),
-      .rdata(rdata),
-      .rresp(rresp),
-      .rlast(rlast),
-      .rvalid(rvalid),
-      .rready(rready)
   );
 
   // cases and expected bytes from the model
@@ -414,8 +314,8 @@ module tb_encpath #(
     slot_job[slot].desc.tbs_lbrm = 32'(cases[j].tbs_lbrm);
     slot_job[slot].desc.tbs = 32'(cases[j].tbs);
     slot_job[slot].desc.g = 32'(cases[j].g);
-    slot_job[slot].desc.in_addr = 64'(BASE) + 64'(cases[j].in_addr);
-    slot_job[slot].desc.out_addr = 64'(BASE) + 64'(cases[j].out_addr);
+    slot_job[slot].desc.in_addr = 64'(MEM_BASE) + 64'(cases[j].in_addr);
+    slot_job[slot].desc.out_addr = 64'(MEM_BASE) + 64'(cases[j].out_addr);
     slot_job[slot].desc.max_iter = 6'd8;
     // a refused case carries a modulation order the segmentation unit rejects
     if (SEG_CALC && cases[j].end_status != ST_OK) slot_job[slot].desc.qm = 4'd3;

@@ -3,9 +3,9 @@
 HARQ_BUILD := $(BUILD)/harq
 HARQ_LISTS := rtl/uln.f rtl/dma/dma.f rtl/core/datapath.f rtl/harq/harq.f rtl/chk/uln_dma_chk.f \
   rtl/chk/datapath_chk.f rtl/chk/uln_harq_chk.f dv/unit/harq/harq_unit.f
-HARQ_SOURCES := $(HARQ_LISTS) $(shell cat $(HARQ_LISTS) 2>/dev/null)
+HARQ_SOURCES := $(HARQ_LISTS) $(shell cat $(HARQ_LISTS) 2>/dev/null) dv/unit/dma/uln_dma_tb_axi.svh
 HARQ_VFLAGS := --output-split 4000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-  -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+  -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Idv/unit/dma
 
 TESTS += harq_unit
 
