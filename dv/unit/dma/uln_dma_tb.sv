@@ -26,6 +26,7 @@ module uln_dma_tb;
   localparam int unsigned KILL_SLOT = 5;
   localparam int unsigned RD_ERROR_SLOT = 6;
   localparam int unsigned WR_ERROR_SLOT = 7;
+  localparam int unsigned RW_ERROR_SLOT = RD_ERROR_SLOT;
 
   typedef struct {
     int unsigned offset;
@@ -876,6 +877,128 @@ module uln_dma_tb;
     end
   endtask
 
+  // error responses of one slot on a read and a write at the bus, and the two error captures of
+  // the block, which are read only to tell whether they met in one cycle
+  bit rw_watch = 1'b0;
+  int rw_read_id = -1;
+  int rw_write_id = -1;
+  longint unsigned rw_bus_met = 0;
+  longint unsigned rw_capture_met = 0;
+
+  always @(posedge clk) begin
+    if (rw_watch) begin
+      if (rvalid && rready && rresp != 2'b00 && int'(rid) == rw_read_id && bvalid && bready &&
+          bresp != 2'b00 && int'(bid) == rw_write_id && rw_bus_met == 0) begin
+        rw_bus_met = cycle;
+      end
+      if (u_dut.rd_slot_error[RW_ERROR_SLOT] && u_dut.wr_slot_error[RW_ERROR_SLOT] &&
+          rw_capture_met == 0) begin
+        rw_capture_met = cycle;
+      end
+    end
+  end
+
+  // one single-beat read and one write of a slot, both answered with an error, the read released
+  // skew cycles after the write; other slots keep busy beside them
+  task automatic rw_error_pair(input int skew, input int unsigned index, output int unsigned pulses);
+    int unsigned read_offset = RD_REGION + (8 + index) * PAGE;
+    int unsigned write_offset = WR_BASE + 2 * WR_REGION + (8 + index) * PAGE;
+    int unsigned pulses_before = slot_error_count[RW_ERROR_SLOT];
+    int unsigned read_errors_before = rd_error_beats[1];
+    int unsigned write_errors_before = wr_done_errors[2];
+    int read_rule;
+    int write_rule;
+    longint unsigned start;
+    longint unsigned release_at;
+
+    error_page[read_offset/PAGE] = 1'b1;
+    error_page[write_offset/PAGE] = 1'b1;
+    read_rule = u_mem.respond_at(1'b0, rw_read_id, longint'(read_offset),
+                                 longint'(read_offset) + PAGE, 2'b10);
+    write_rule = u_mem.respond_at(1'b1, rw_write_id, longint'(write_offset),
+                                  longint'(write_offset) + PAGE, 2'b11);
+    rd_todo[1].push_back(make_xfer(read_offset + 128, 64, 64, RW_ERROR_SLOT, 1'b0));
+    wr_todo[2].push_back(make_xfer(write_offset + 64, 1024, 1024, RW_ERROR_SLOT, 1'b0));
+    for (int n = 0; n < 3; n++) begin
+      for (int client = 0; client < NUM_RD; client++) begin
+        if (client == 1) continue;
+        rd_todo[client].push_back(make_xfer(
+                                  client * RD_REGION, RD_REGION, draw_len(), normal_slot(), 1'b0));
+      end
+      for (int client = 0; client < NUM_WR; client++) begin
+        if (client == 2) continue;
+        wr_todo[client].push_back(make_xfer(
+                                  WR_BASE + client * WR_REGION, WR_REGION, draw_len(),
+                                  normal_slot(), 1'b0));
+      end
+    end
+
+    start = cycle;
+    while (!(u_mem.timed_waiting(read_rule) && u_mem.timed_waiting(write_rule))) begin
+      if (cycle - start > STALL_LIMIT) begin
+        fail("read and write errors: the two bursts never waited at the memory together");
+      end
+      @(posedge clk);
+    end
+    release_at = u_mem.cycle + 8;
+    u_mem.set_due(write_rule, release_at);
+    u_mem.set_due(read_rule, release_at + longint'(skew));
+    wait_drained("read and write errors");
+
+    if (rd_error_beats[1] - read_errors_before != 1 ||
+        wr_done_errors[2] - write_errors_before != 1) begin
+      fail($sformatf(
+           "read and write errors, skew %0d: %0d read beats and %0d writes flagged, expected 1 and 1",
+           skew,
+           rd_error_beats[1] - read_errors_before,
+           wr_done_errors[2] - write_errors_before
+           ));
+    end
+
+    // one pulse each, or one for both when they meet, but never none
+    pulses = slot_error_count[RW_ERROR_SLOT] - pulses_before;
+    if (pulses < 1 || pulses > 2) begin
+      fail($sformatf("read and write errors, skew %0d: %0d slot_error pulses on slot %0d", skew,
+                     pulses, RW_ERROR_SLOT));
+    end
+    expected_slot_errors[RW_ERROR_SLOT] += pulses;
+    compare_memory(WR_BASE, NUM_WR * WR_REGION, "read and write errors");
+    check_slot_errors("read and write errors");
+  endtask
+
+  // the read's release is swept around the write's until the two captures meet in one cycle
+  task automatic phase_rw_error_cycle();
+    int unsigned pulses;
+    int met_skew = 99;
+    int bus_skew = 99;
+    set_knobs(1'b0);
+    u_mem.interleave = 1'b1;
+    rw_read_id = 1;
+    rw_write_id = 4 + 2;
+    rw_watch = 1'b1;
+    for (int skew = -4; skew <= 4; skew++) begin
+      rw_bus_met = 0;
+      rw_capture_met = 0;
+      rw_error_pair(skew, skew + 4, pulses);
+      $display("read and write errors: skew %0d, bus responses met %0d, captures met %0d, %0d pulse(s)",
+               skew, rw_bus_met != 0, rw_capture_met != 0, pulses);
+      if (rw_bus_met != 0 && bus_skew == 99) begin
+        bus_skew = skew;
+      end
+      if (rw_capture_met != 0 && met_skew == 99) begin
+        met_skew = skew;
+      end
+    end
+    rw_watch = 1'b0;
+    error_page.delete();
+    if (bus_skew == 99 || met_skew == 99) begin
+      fail($sformatf("read and write errors: met at the bus %0d, in the captures %0d", bus_skew != 99,
+                     met_skew != 99));
+    end
+    $display("read and write errors: responses met at the bus at skew %0d and in the error captures at skew %0d, other slots clean",
+             bus_skew, met_skew);
+  endtask
+
   initial begin
     int unsigned seed;
     seed = 1;
@@ -917,6 +1040,7 @@ module uln_dma_tb;
     phase_reset();
     phase_outstanding();
     phase_bandwidth();
+    phase_rw_error_cycle();
     if (u_mem.address_faults != 0) begin
       fail("addresses outside the model window");
     end

@@ -54,7 +54,20 @@ module uln_dma_tb_mem #(
     int unsigned beat;
     longint unsigned due;
     logic [1:0] resp;
+    int timed;
   } burst_t;
+
+  // a directed response: the matching burst answers at cycle due, held until the test sets it
+  typedef struct {
+    bit write;
+    int id;
+    longint unsigned lo;
+    longint unsigned hi;
+    logic [1:0] resp;
+    longint unsigned due;
+    int unsigned taken;
+    longint unsigned answered;
+  } timed_t;
 
   typedef struct {
     logic [DATA_W-1:0] data;
@@ -91,6 +104,66 @@ module uln_dma_tb_mem #(
   burst_t resp_q[IDS][$];
   beat_t wbeat_q[$];
   int current_read = -1;
+  timed_t timed[$];
+
+  localparam longint unsigned HELD = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // answer the next burst of this ID (or any, with -1) starting in [lo, hi) at cycle due
+  function automatic int respond_at(input bit write, input int id, input longint unsigned lo,
+                                    input longint unsigned hi, input logic [1:0] resp,
+                                    input longint unsigned due = HELD);
+    timed_t rule;
+    rule.write = write;
+    rule.id = id;
+    rule.lo = lo;
+    rule.hi = hi;
+    rule.resp = resp;
+    rule.due = due;
+    rule.taken = 0;
+    rule.answered = 0;
+    timed.push_back(rule);
+    return timed.size() - 1;
+  endfunction
+
+  function automatic void set_due(input int rule, input longint unsigned due);
+    timed[rule].due = due;
+  endfunction
+
+  // a timed read waits in its ID queue, a timed write once all its data has arrived
+  function automatic bit timed_waiting(input int rule);
+    for (int id = 0; id < IDS; id++) begin
+      foreach (read_q[id][i]) if (read_q[id][i].timed == rule) return 1'b1;
+      foreach (resp_q[id][i]) if (resp_q[id][i].timed == rule) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int timed_rule(input bit write, input int id,
+                                    input logic [ADDR_W-1:0] addr);
+    longint unsigned offset = longint'(addr[WINDOW_W-1:0]);
+    foreach (timed[i]) begin
+      if (timed[i].write == write && timed[i].taken == 0 && (timed[i].id < 0 || timed[i].id == id)
+          && offset >= timed[i].lo && offset < timed[i].hi) begin
+        timed[i].taken++;
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic longint unsigned due_of(input burst_t b);
+    return b.timed >= 0 ? timed[b.timed].due : b.due;
+  endfunction
+
+  // a timed burst that is due skips the random busy cycles
+  function automatic bit timed_due(ref burst_t queue[IDS][$]);
+    for (int id = 0; id < IDS; id++) begin
+      if (queue[id].size() != 0 && queue[id][0].timed >= 0 && due_of(queue[id][0]) <= cycle) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic longint unsigned word_of(input logic [ADDR_W-1:0] addr);
     if ((addr >> WINDOW_W) != (BASE >> WINDOW_W)) begin
@@ -120,7 +193,12 @@ module uln_dma_tb_mem #(
   function automatic int pick(ref burst_t queue[IDS][$]);
     int ready[$];
     for (int id = 0; id < IDS; id++) begin
-      if (queue[id].size() != 0 && queue[id][0].due <= cycle) begin
+      if (queue[id].size() != 0 && queue[id][0].timed >= 0 && due_of(queue[id][0]) <= cycle) begin
+        return id;
+      end
+    end
+    for (int id = 0; id < IDS; id++) begin
+      if (queue[id].size() != 0 && due_of(queue[id][0]) <= cycle) begin
         ready.push_back(id);
       end
     end
@@ -155,6 +233,10 @@ module uln_dma_tb_mem #(
         b.beat = 0;
         b.due  = draw(latency_min, latency_max);
         b.resp = resp_of(araddr);
+        b.timed = timed_rule(1'b0, int'(arid), araddr);
+        if (b.timed >= 0) begin
+          b.resp = timed[b.timed].resp;
+        end
         read_q[arid].push_back(b);
         ar_count++;
       end
@@ -166,6 +248,10 @@ module uln_dma_tb_mem #(
         b.beat = 0;
         b.due  = 0;
         b.resp = resp_of(awaddr);
+        b.timed = timed_rule(1'b1, int'(awid), awaddr);
+        if (b.timed >= 0) begin
+          b.resp = timed[b.timed].resp;
+        end
         write_q.push_back(b);
         aw_count++;
       end
@@ -201,11 +287,14 @@ module uln_dma_tb_mem #(
         automatic int id = -1;
         if (!interleave && current_read >= 0) begin
           id = current_read;
-        end else if (!chance(r_busy_pct)) begin
+        end else if (timed_due(read_q) || !chance(r_busy_pct)) begin
           id = pick(read_q);
         end
         if (id >= 0) begin
           automatic burst_t b = read_q[id][0];
+          if (b.timed >= 0 && b.beat == 0) begin
+            timed[b.timed].answered = cycle;
+          end
           rvalid <= 1'b1;
           rid <= ID_W'(id);
           rdata <= mem[(b.word+b.beat)%WORDS];
@@ -228,9 +317,12 @@ module uln_dma_tb_mem #(
 
       // write responses, in order per ID only
       if (!bvalid || bready) begin
-        automatic int id = chance(b_busy_pct) ? -1 : pick(resp_q);
+        automatic int id = (!timed_due(resp_q) && chance(b_busy_pct)) ? -1 : pick(resp_q);
         if (id >= 0) begin
           automatic burst_t b = resp_q[id].pop_front();
+          if (b.timed >= 0) begin
+            timed[b.timed].answered = cycle;
+          end
           bvalid <= 1'b1;
           bid <= ID_W'(id);
           bresp <= b.resp;
