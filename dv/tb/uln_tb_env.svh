@@ -1,3 +1,22 @@
+typedef class uln_tb_env;
+
+class uln_tb_env_watch extends uln_tb_watch;
+  uln_tb_env env;
+
+  function new(uln_tb_env env);
+    this.env = env;
+  endfunction
+
+  virtual function void response_done(uln_tb_mem mem, uln_tb_burst_t burst);
+    env.response_done(mem, burst);
+  endfunction
+
+  virtual function void line_written(uln_tb_mem mem, longint unsigned line,
+                                     bit [AXI_BYTES-1:0] strb);
+    env.line_written(mem, line, strb);
+  endfunction
+endclass
+
 class uln_tb_env;
   uln_tb_axil axil;
   uln_tb_mem data_mem;
@@ -36,6 +55,10 @@ class uln_tb_env;
 
   uln_tb_job jobs[$];
   uln_tb_job pending[int];
+
+  // HARQ jobs with soft blocks, before their descriptor fetch and then per process in fetch order
+  uln_tb_job harq_unfetched[$];
+  uln_tb_job harq_holders[int][$];
   int unsigned records;
   int unsigned poll_gap = 40;
 
@@ -49,6 +72,10 @@ class uln_tb_env;
     void'($value$plusargs("cores=%d", cores));
     data_mem = memory("data");
     harq_mem = memory("harq");
+    begin
+      uln_tb_env_watch watch = new(this);
+      data_mem.watch = watch;
+    end
     unused_region = data_mem.add_region("unused address", alloc(256, 0), 256, 0, 1);
     check_layouts();
   endfunction
@@ -289,6 +316,8 @@ class uln_tb_env;
   function void forget_jobs();
     foreach (pending[key]) seal(pending[key]);
     pending.delete();
+    harq_unfetched.delete();
+    harq_holders.delete();
     hold_cons = 0;
   endfunction
 
@@ -387,6 +416,7 @@ class uln_tb_env;
   function void add_harq_regions(uln_tb_job job);
     int ncb = job.vec.n_cb();
     job.harq_addr = harq_base + longint'(job.value("harq_pid")) * harq_stride;
+    job.harq_process = int'(job.value("harq_pid"));
     if (job.no_data || !harq_en) return;
     for (int r = 0; r < job.vec.c; r++) begin
       job.harq_regions.push_back(harq_mem.add_region(
@@ -522,6 +552,11 @@ class uln_tb_env;
     foreach (desc[i]) data_mem.write_byte(ring_base[q] + 64 * ring_prod[q] + i, desc[i]);
 
     job.ring_index = ring_prod[q];
+    job.desc_addr = ring_base[q] + 64 * ring_prod[q];
+    if (job.harq_regions.size() != 0) begin
+      foreach (job.harq_regions[i]) job.harq_regions[i].dormant = 1;
+      harq_unfetched.push_back(job);
+    end
     job.seq = ring_seq[q];
     ring_seq[q] = (ring_seq[q] + 1) & 'hFFFF;
     ring_prod[q] = (ring_prod[q] + 1) % ring_size[q];
@@ -603,9 +638,73 @@ class uln_tb_env;
     seal(job);
   endfunction
 
+  // HARQ ownership at the ports. A job holds its process from dispatch to the issue of its
+  // record. Dispatch cannot come before the descriptor's read response, and the job before it
+  // on the process gives the process up no later than its record reaches memory, so the soft
+  // blocks of a job are live only between those two events.
+  function void response_done(uln_tb_mem mem, uln_tb_burst_t burst);
+    longint unsigned first = burst.addr >> 6;
+    longint unsigned last = first + burst.beats - 1;
+    uln_tb_job fetched[$];
+    if (mem != data_mem || burst.write || burst.id != 0 || burst.resp != 2'b00) return;
+    foreach (harq_unfetched[i]) begin
+      longint unsigned line = harq_unfetched[i].desc_addr >> 6;
+      if (line >= first && line <= last) fetched.push_back(harq_unfetched[i]);
+    end
+    foreach (fetched[i]) begin
+      uln_tb_job job = fetched[i];
+      int process = job.harq_process;
+      foreach (harq_unfetched[k]) begin
+        if (harq_unfetched[k] == job) begin
+          harq_unfetched.delete(k);
+          break;
+        end
+      end
+      harq_holders[process].push_back(job);
+      if (harq_holders[process].size() == 1) wake_process(job);
+    end
+  endfunction
+
+  function void line_written(uln_tb_mem mem, longint unsigned line, bit [AXI_BYTES-1:0] strb);
+    if (mem != data_mem || cpl_size == 0) return;
+    for (int half = 0; half < 2; half++) begin
+      longint unsigned addr = (line << 6) + 32 * half;
+      byte unsigned record[32];
+      int id;
+      if (addr < cpl_base || addr >= cpl_base + 32 * cpl_size || strb[32*half+:32] == 0) continue;
+      foreach (record[i]) record[i] = data_mem.read_byte(addr + i);
+      id = key(int'(uln_tb_cpl_field(record, "queue")), int'(uln_tb_cpl_field(record, "seq")));
+      if (pending.exists(id)) release_process(pending[id]);
+    end
+  endfunction
+
+  function void wake_process(uln_tb_job job);
+    foreach (job.harq_regions[i]) job.harq_regions[i].dormant = 0;
+  endfunction
+
+  function void release_process(uln_tb_job job);
+    int process = job.harq_process;
+    foreach (harq_unfetched[i]) begin
+      if (harq_unfetched[i] == job) begin
+        harq_unfetched.delete(i);
+        break;
+      end
+    end
+    if (!harq_holders.exists(process)) return;
+    foreach (harq_holders[process][i]) begin
+      if (harq_holders[process][i] == job) begin
+        harq_holders[process].delete(i);
+        if (i == 0 && harq_holders[process].size() != 0) wake_process(harq_holders[process][0]);
+        break;
+      end
+    end
+    foreach (job.harq_regions[i]) job.harq_regions[i].dormant = 1;
+  endfunction
+
   // a finished job's buffers must see no further access
   function void seal(uln_tb_job job);
     uln_tb_region regions[$] = '{job.in_region, job.out_region, job.csi_region, job.report_region};
+    release_process(job);
     foreach (regions[i]) if (regions[i] != null) seal_region(regions[i]);
     foreach (job.harq_regions[i]) harq_mem.drop_region(job.harq_regions[i]);
     job.harq_regions.delete();

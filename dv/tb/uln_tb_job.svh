@@ -168,6 +168,8 @@ class uln_tb_job;
   uln_tb_region report_region;
   longint unsigned harq_addr;
   uln_tb_region harq_regions[$];
+  int harq_process = -1;
+  longint unsigned desc_addr;
 
   // expectation
   uln_tb_expect_e expect_kind = EXPECT_MODEL;

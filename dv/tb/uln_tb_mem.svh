@@ -14,6 +14,7 @@ class uln_tb_region;
   longint unsigned hi;
   bit writable;
   bit forbidden;
+  bit dormant;
   int unsigned reads;
   int unsigned writes;
   longint unsigned first_read;
@@ -44,8 +45,18 @@ class uln_tb_err_rule;
   int hits;
 endclass
 
+typedef class uln_tb_mem;
+
+// port events the environment follows, such as descriptor fetches and completion records
+virtual class uln_tb_watch;
+  pure virtual function void response_done(uln_tb_mem mem, uln_tb_burst_t burst);
+  pure virtual function void line_written(uln_tb_mem mem, longint unsigned line,
+                                          bit [AXI_BYTES-1:0] strb);
+endclass
+
 class uln_tb_mem;
   string name;
+  uln_tb_watch watch;
   bit [AXI_DATA_W-1:0] lines[longint unsigned];
 
   // port behaviour
@@ -81,7 +92,8 @@ class uln_tb_mem;
   int unsigned violations;
   string first_violation;
 
-  // with confined set, every line of a burst must lie in a region that is not forbidden
+  // with confined set, every line of a burst must lie in a region that is neither forbidden nor
+  // dormant
   bit confined;
 
   function new(string name);
@@ -109,6 +121,7 @@ class uln_tb_mem;
       if (strb[b]) value[8*b+:8] = data[8*b+:8];
     end
     lines[line] = value;
+    if (watch != null) watch.line_written(this, line, strb);
   endfunction
 
   function byte unsigned read_byte(longint unsigned addr);
@@ -264,14 +277,15 @@ class uln_tb_mem;
       for (longint unsigned line = first; line <= last; line++) begin
         bit held = 0;
         foreach (regions[i]) begin
-          if (!regions[i].forbidden && regions[i].overlaps_lines(line, line)) begin
+          if (!regions[i].forbidden && !regions[i].dormant && regions[i].overlaps_lines(line, line)
+              ) begin
             held = 1;
             break;
           end
         end
         if (!held) begin
           violation($sformatf(
-                    "%s burst id %0d at 0x%0h reaches line 0x%0h outside the blocks of every job in flight",
+                    "%s burst id %0d at 0x%0h reaches line 0x%0h outside the blocks of every job that holds its process",
                     write ? "write" : "read",
                     id,
                     addr,
@@ -295,6 +309,7 @@ class uln_tb_mem;
     burst.first_strobe = first_strobe;
     responses.push_back(burst);
     if (resp != 2'b00) errors_returned.push_back(burst);
+    if (watch != null) watch.response_done(this, burst);
     if (!write) begin
       foreach (regions[i]) begin
         if (regions[i].overlaps_lines(addr >> 6, (addr >> 6) + beats - 1))
@@ -316,7 +331,7 @@ class uln_tb_mem;
       first = b;
       while (b < AXI_BYTES && strb[b]) b++;
       foreach (regions[i]) begin
-        if (regions[i].writable && line_addr + first >= regions[i].lo &&
+        if (regions[i].writable && !regions[i].dormant && line_addr + first >= regions[i].lo &&
             line_addr + b <= regions[i].hi) begin
           covered = 1;
           break;
