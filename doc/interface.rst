@@ -605,16 +605,21 @@ has its response.
 A job whose process is held is copied into a slot but not dispatched. While it
 waits, its ring takes no part in fetch arbitration, and descriptors of that
 ring already being fetched wait behind it in ring order. Jobs of other rings
-are dispatched past it. The job holding the process has always been
-dispatched already, so waiting jobs can never keep it from completing. Two
-waiting jobs on one process are dispatched one at a time in the order they
-were copied into slots.
+are dispatched past it. The job holding the process has been dispatched
+already, or was aborted before it was fetched and completes without dispatch,
+so waiting jobs can never keep it from completing. Two waiting jobs on one
+process are dispatched one at a time in the order they were copied into
+slots.
 
 The invalid-process table has 8 entries. A HARQ job whose completion status is
 aborted or bus error enters its process, whether the kill came before or after
 its first HARQ write and whether or not it is a first transmission, because
 the buffer may still hold an older transport block. This includes a job
 aborted before it was fetched and a job killed while waiting for its process.
+A job aborted before it was fetched holds its process from the copy of its
+descriptor into a slot until its record is issued, as a dispatched job does,
+so a later job on that process is checked against the table only after the
+entry has been made, even while the aborted job's record has to wait.
 The record of such a job, and of a job completing as HARQ invalid, has
 HARQ_INVALID set. A process already in the table is not entered twice. An
 entry leaves the table when software writes its process number to

@@ -84,13 +84,22 @@ Checks on every test
    * - HARQ master
      - no burst on the HARQ master when ``HARQ_EN`` is 0
    * - HARQ soft buffer
-     - every line of a HARQ burst lies in a soft block of a HARQ job in flight (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
+     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
    * - register responses
      - every AXI4-Lite response is OKAY
    * - watchdog
      - the test ends within its cycle limit (``+cycles=``, 3,000,000 by default)
    * - layouts
      - at start, a descriptor packed through the header equals ``uln_desc_t`` of the shared package, and a ``uln_cpl_t`` record unpacks to the same fields through the header
+
+Dispatch and the issue of a record are not visible at the ports, so the
+testbench bounds ownership by two port events. A HARQ job's soft blocks
+become live when the read response of its descriptor arrives, and only while
+no HARQ job fetched earlier on the same process is still without a record.
+They stop being live when the job's own record is written to the completion
+ring. A job that waits for its process therefore owns nothing, and a burst
+that reaches its blocks before the job ahead of it has written its record
+fails the test.
 
 The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
 because the header's ``ULN_ENTRY_VALID`` is bit 31, which only fits
@@ -415,6 +424,26 @@ Tests
      - Process 40 (three blocks, RV 0 then RV 2) and its first transmission again on process 41, random ready and latency on both masters.
      - several blocks in one soft buffer
      - block offsets r S
+   * - ``tb_harq_pending_abort``
+     - full 32
+     - A first transmission on process 22 is posted while QUIESCE is set and aborted (pending, ring SEQ unchanged). After the resume it completes aborted with HARQ_INVALID set and moves no data, and the table holds 22. A combining job on 22 completes HARQ invalid with BLOCKS 0, a first transmission clears the entry, and the pair then matches the model.
+     - pending abort of a HARQ job, combining job behind it
+     - HARQ ownership (invalid-process table), R2, R5
+   * - ``tb_harq_pending_abort_behind``
+     - full 32
+     - On process 24, after a first transmission, a new first transmission is aborted while pending with a combining job right behind it in the same ring, and data write responses are made 1,500 cycles late from the resume on, so the aborted job's record is slow to complete. The combining job must complete HARQ invalid and move no data, and the table must hold 24.
+     - combining job right behind a pending abort
+     - HARQ ownership (a job aborted before it was fetched holds its process)
+   * - ``tb_harq_pending_abort_held``
+     - full 32
+     - The case of ``tb_harq_pending_abort_behind`` on process 23, with data write responses at their usual latency and CPL_CTRL.ENABLE cleared for 20,000 cycles from the resume, so the aborted job's record waits while the combining job is fetched. The combining job must wait for the aborted job's record, complete HARQ invalid and move no data, and the table must hold 23.
+     - pending-aborted job whose record waits
+     - HARQ ownership (a job aborted before it was fetched holds its process)
+   * - ``tb_reset_first_cycle``
+     - full 32
+     - With random ready and latency on both masters, HARQ first transmissions and decode jobs run until a data write burst is half done with data reads open, and an AXI-Lite write and read have been taken and are waiting for their responses. ``rst_n`` is pulled low for 3 cycles, and in a second round, with a HARQ write burst half done, for 1 cycle. No AXI-Lite ready or response is high in reset. In the first cycle with ``rst_n`` high a read of ARB_WEIGHT_LO and a write of ARB_WEIGHT_HI are presented, and ``arready``, ``awready`` and ``wready`` must all be high in that cycle. The read returns the reset value, the write takes effect, every other register holds its reset value, no burst follows for 500 cycles, and HARQ and decode jobs then match the model.
+     - reset inside a data and a HARQ write burst with AXI-Lite responses pending, one-cycle reset
+     - reset in mid-traffic and an access in the first cycle after it
    * - ``tb_harq_none``
      - 32
      - Every job of ``harq.vec`` completes unsupported, every data write burst has ID 7, and the HARQ master stays idle.
@@ -472,13 +501,13 @@ Coverage of findings
    * - R1
      - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock``
    * - R2
-     - ``tb_harq_abort``
+     - ``tb_harq_abort``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_held`` (fails, see the known issues)
    * - R3
-     - ``tb_quiesce_reset``, ``tb_reset_traffic``
+     - ``tb_quiesce_reset``, ``tb_reset_traffic``, ``tb_reset_first_cycle``
    * - R4
      - ``tb_corner_repetition``
    * - R5
-     - ``tb_abort``, ``tb_abort_race``
+     - ``tb_abort``, ``tb_abort_race``, ``tb_harq_pending_abort``
    * - R6
      - ``tb_large`` (Qm 1 at Zc 384); no vector has QPSK repetition at Zc 384
    * - R7

@@ -221,9 +221,14 @@ or a weakness, with its reason.
   table generator refuses a schedule that reads a parity column within 4
   steps of its write, and the core refuses to elaborate if that gap no
   longer covers its pipeline.
-- `tb_rw_error_cycle` fails: no write latency it tries brings a read and a
-  write error response of one slot to the data master in the same cycle, so
-  that case is not reached. It is listed in `dv/known_failing.txt`.
+- `tb_rw_error_cycle` (384 lanes) fails: no write latency it tries brings a
+  read and a write error response of one slot to the data master in the same
+  cycle. It was not rerun after the changes below and stays in
+  `dv/known_failing.txt`. The 32-lane build cannot reach the case, because a
+  job there has one block and writes its payload only after all its reads.
+  `dma_unit` reaches it deterministically instead: its memory model holds both
+  bursts and releases them in chosen cycles. The completion record of such a
+  job is therefore not checked at the top level.
 - Coverage is below 90 percent in three units: lines of the front end
   (86.4) and segmentation (87.3), branches of segmentation (86.6) and the
   HARQ combiner (88.2). Register writes without the byte-0 strobe, the
@@ -234,11 +239,15 @@ or a weakness, with its reason.
 - Only 13 cover properties exist. Most cover points of the test plan are
   checked by the tests' own assertions and are not written as `cover
   property`, so the cover-point figure says little.
-- The HARQ address check counts every posted HARQ job without a record as
-  owning its process, so an access to the process of a job still waiting
-  for dispatch is not flagged.
-- Whether a pending-aborted HARQ job enters the invalid-process table is not
-  tested at the top level.
+- The HARQ address check ends a job's hold on its process when the job's
+  record reaches memory, which is later than the issue of the record that the
+  specification names. A later job that touched the process in those few
+  cycles would fail a test although the design is right. No test has hit it.
+- `tb_harq_pending_abort_held` fails. A combining job right behind a HARQ
+  job aborted while pending, on the same process and in the same ring, is
+  dispatched while the aborted job's record waits for CPL_CTRL.ENABLE, and
+  combines with the older soft buffer, so it completes OK instead of HARQ
+  invalid. The test is listed in `dv/known_failing.txt`.
 - The two-core tests `tb_cores_*` and two directed tests read internal state
   of the design through the hierarchy (core and sequencer states, job table
   and data mover signals) to tell which event came first, so a rename there
