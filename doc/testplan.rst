@@ -434,6 +434,11 @@ Tests
      - On process 24, after a first transmission, a new first transmission is aborted while pending with a combining job right behind it in the same ring, and data write responses are made 1,500 cycles late from the resume on, so the aborted job's record is slow to complete. The combining job must complete HARQ invalid and move no data, and the table must hold 24.
      - combining job right behind a pending abort
      - HARQ ownership (a job aborted before it was fetched holds its process)
+   * - ``tb_harq_pending_abort_sequence``
+     - full 32
+     - The cases of ``tb_harq_pending_abort`` and then the case of ``tb_harq_pending_abort_behind`` at the usual write latency, in one run.
+     - combining job right behind a pending abort, records flowing
+     - HARQ ownership (a job aborted before it was fetched holds its process)
    * - ``tb_harq_pending_abort_held``
      - full 32
      - The case of ``tb_harq_pending_abort_behind`` on process 23, with data write responses at their usual latency and CPL_CTRL.ENABLE cleared for 20,000 cycles from the resume, so the aborted job's record waits while the combining job is fetched. The combining job must wait for the aborted job's record, complete HARQ invalid and move no data, and the table must hold 23.
@@ -501,7 +506,7 @@ Coverage of findings
    * - R1
      - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock``
    * - R2
-     - ``tb_harq_abort``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_held`` (fails, see the known issues)
+     - ``tb_harq_abort``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_sequence``, ``tb_harq_pending_abort_held``
    * - R3
      - ``tb_quiesce_reset``, ``tb_reset_traffic``, ``tb_reset_first_cycle``
    * - R4
