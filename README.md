@@ -223,12 +223,12 @@ or a weakness, with its reason.
   longer covers its pipeline.
 - `tb_rw_error_cycle` (384 lanes) fails: no write latency it tries brings a
   read and a write error response of one slot to the data master in the same
-  cycle. It was not rerun after the changes below and stays in
-  `dv/known_failing.txt`. The 32-lane build cannot reach the case, because a
-  job there has one block and writes its payload only after all its reads.
-  `dma_unit` reaches it deterministically instead: its memory model holds both
-  bursts and releases them in chosen cycles. The completion record of such a
-  job is therefore not checked at the top level.
+  cycle. It stays in `dv/known_failing.txt` and was not rerun with the current
+  testbench. The 32-lane build cannot reach the case, because a job there has
+  one block and writes its payload only after all its reads. `dma_unit`
+  reaches it deterministically instead: its memory model holds both bursts
+  and releases them in chosen cycles, and the slot gets one merged error
+  pulse. The completion record of such a job is not checked at the top level.
 - Coverage is below 90 percent in three units: lines of the front end
   (86.4) and segmentation (87.3), branches of segmentation (86.6) and the
   HARQ combiner (88.2). Register writes without the byte-0 strobe, the
