@@ -2,11 +2,13 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD := $(BUILD)/coverage
 COV_EXCLUDE := dv/coverage/exclude.txt
 COV_TARGET := 90
+# units whose own line and branch figures must each reach the target
+COV_UNITS := fe,dma,seg,rr,harq,core,enc
 
 # top-level tests on the 32-lane builds
 COV_SMALL_TESTS = $(addprefix tb_,$(TB_SMALL_TESTS) $(TB_DIRECTED_SMALL)) tb_cases \
 	$(addprefix tb_corner_,$(TB_CORNERS)) tb_encode_none tb_harq_none \
-	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS))
+	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS) $(TB_COVER_TESTS))
 
 # one 384-lane build, with the two-core, HARQ multi-block and 384-lane encode tests
 COV_LARGE_TESTS ?= tb_large tb_multiblock $(addprefix tb_,$(TB_CORES_TESTS)) tb_cores_random \
@@ -36,10 +38,14 @@ coverage:
 	  $(COV_BUILD)/results.txt); \
 	[ -n "$$data" ] || { echo "ERROR: no test produced coverage data"; exit 1; }; \
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$data
-	@$(PYTHON) dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
-		--results $(COV_BUILD)/results.txt --exclude $(COV_EXCLUDE) \
-		--out $(COV_BUILD) --tool $(VERILATOR_COVERAGE) --target $(COV_TARGET) --left-out "$(COV_LEFT_OUT)"
-	@rm -rf $(COV_BUILD)/annotated
-	@$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 \
-		$(COV_BUILD)/rtl.dat > /dev/null
-	@echo "summary: $(COV_BUILD)/summary.txt, uncovered blocks: $(COV_BUILD)/missed_blocks.txt"
+	@status=0; rm -f $(COV_BUILD)/rtl.dat; $(PYTHON) dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
+		--results $(COV_BUILD)/results.txt --exclude $(COV_EXCLUDE) --out $(COV_BUILD) \
+		--tool $(VERILATOR_COVERAGE) --target $(COV_TARGET) --units $(COV_UNITS) \
+		--left-out "$(COV_LEFT_OUT)" || status=$$?; \
+	rm -rf $(COV_BUILD)/annotated; \
+	if [ -s $(COV_BUILD)/rtl.dat ]; then \
+	  $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 \
+	    $(COV_BUILD)/rtl.dat > /dev/null || status=1; \
+	fi; \
+	echo "summary: $(COV_BUILD)/summary.txt, uncovered blocks: $(COV_BUILD)/missed_blocks.txt"; \
+	exit $$status

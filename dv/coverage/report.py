@@ -5,9 +5,10 @@ import subprocess
 import sys
 from pathlib import Path
 
-UNITS = ["fe", "dma", "seg", "rr", "core", "harq", "enc", "top"]
+UNITS = ["fe", "dma", "seg", "rr", "harq", "core", "enc", "top", "lib", "if", "pkg"]
 DESIGN_TYPES = ("line", "branch")
-KNOWN_TYPES = DESIGN_TYPES + ("user",)
+COVER_TYPES = ("user", "covergroup")
+KNOWN_TYPES = DESIGN_TYPES + COVER_TYPES
 REPORT_LINE = re.compile(r"^\s+(\w+)\s*:\s*([0-9.]+)%\s*\(\s*(\d+)/\s*(\d+)\)\s*$")
 
 
@@ -24,18 +25,25 @@ def read_exclusions(path):
         fields = text.split(None, 1)
         if len(fields) < 2:
             raise CoverageError(f"{path}:{number}: exclusion without a reason")
-        match = re.fullmatch(r"([^:]+)(?::(\d+)-(\d+))?", fields[0])
+        match = re.fullmatch(r"([^:@]+)(?::(\d+)-(\d+))?(?:@([\w,]+))?", fields[0])
         if not match:
             raise CoverageError(f"{path}:{number}: unparsed exclusion {fields[0]!r}")
         lines = (int(match.group(2)), int(match.group(3))) if match.group(2) else None
-        rules.append((fields[0], match.group(1), lines))
+        kinds = set(match.group(4).split(",")) if match.group(4) else None
+        rules.append((fields[0], match.group(1), lines, kinds))
     return rules
 
 
-def excluded_by(rules, filename, line):
-    for name, pattern, lines in rules:
-        if fnmatch.fnmatch(filename, pattern) and (lines is None or lines[0] <= line <= lines[1]):
-            return name
+# a rule with @kinds leaves out only points of those Verilator comments (case, if, else, ...)
+def excluded_by(rules, filename, line, comment):
+    for name, pattern, lines, kinds in rules:
+        if not fnmatch.fnmatch(filename, pattern):
+            continue
+        if lines is not None and not lines[0] <= line <= lines[1]:
+            continue
+        if kinds is not None and comment not in kinds:
+            continue
+        return name
     return None
 
 
@@ -66,7 +74,7 @@ def read_points(path):
             if not sep:
                 raise CoverageError(f"{path}:{number}: unparsed key: {item!r}")
             fields[key] = value
-        for key in ("f", "l", "t"):
+        for key in ("f", "l", "t", "h"):
             if key not in fields:
                 raise CoverageError(f"{path}:{number}: point without field {key!r}")
         points.append((fields, int(match.group(2)), text))
@@ -124,7 +132,10 @@ def main():
     parser.add_argument("--left-out", default="")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--units", default="fe,dma,seg,rr,harq,core,enc",
+                        help="units whose own line and branch figures must meet the target")
     args = parser.parse_args()
+    checked_units = [unit for unit in args.units.split(",") if unit]
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -157,10 +168,10 @@ def main():
         filename = fields["f"]
         if kind not in KNOWN_TYPES:
             raise CoverageError(f"coverage type {kind!r} is not reported; build with line and user coverage only")
-        if kind == "user":
+        if kind in COVER_TYPES:
             users.append((fields, count))
             continue
-        pattern = excluded_by(rules, filename, int(fields["l"]))
+        pattern = excluded_by(rules, filename, int(fields["l"]), fields.get("o", ""))
         if pattern:
             excluded[pattern] = excluded.get(pattern, 0) + 1
             continue
@@ -188,8 +199,16 @@ def main():
     all_design = [entry for unit in order for entry in design.get(unit, [])]
     total = summarize(args.tool, write_dat("rtl", all_design)) if all_design else None
 
+    def verdict(figures):
+        marks = []
+        for kind in DESIGN_TYPES:
+            hit, count = figures[kind]
+            if count and percent(hit, count) < args.target:
+                marks.append(kind)
+        return "below: " + ", ".join(marks) if marks else "met"
+
     report.append("")
-    report.append(f"{'unit':<8} {'line':>22} {'branch':>22}")
+    report.append(f"{'unit':<8} {'line':>22} {'branch':>22}  target {args.target:.0f}%")
     for unit, figures in rows + [("total", total)]:
         if figures is None:
             report.append(f"{unit:<8} {'no data':>22} {'no data':>22}")
@@ -198,13 +217,14 @@ def main():
         for kind in DESIGN_TYPES:
             hit, count = figures[kind]
             cells.append(f"{percent(hit, count):6.1f}% ({hit}/{count})" if count else "no points")
-        report.append(f"{unit:<8} {cells[0]:>22} {cells[1]:>22}")
+        state = verdict(figures) if unit in checked_units or unit == "total" else "not checked"
+        report.append(f"{unit:<8} {cells[0]:>22} {cells[1]:>22}  {state}")
     report.append("excluded points: " + ", ".join(
-        f"{name} {excluded.get(name, 0)}" for name, _, _ in rules))
+        f"{name} {excluded.get(name, 0)}" for name, _, _, _ in rules))
 
     # a line range that no longer holds a point has gone stale after an edit
-    for name, _, lines in rules:
-        if lines is not None and not excluded.get(name):
+    for name, _, lines, kinds in rules:
+        if (lines is not None or kinds is not None) and not excluded.get(name):
             errors.append(f"exclusion {name} matches no point")
 
     # uncovered design points
@@ -215,11 +235,11 @@ def main():
             handle.write(f"{filename}:{line} {kind} {comment} {page.split('/')[-1]}"
                          f" | {source_text(filename, line)}\n")
 
-    # cover points, one per property instance over all builds, because a build that leaves a unit out
-    # keeps an idle copy of its port checker
+    # cover points, one per property instance or covergroup bin over all builds, because a build that
+    # leaves a unit out keeps an idle copy of its port checker
     instances = {}
     for fields, count in users:
-        key = (fields["f"], int(fields["l"]), fields.get("h", ""))
+        key = (fields["f"], int(fields["l"]), fields["h"])
         instances[key] = instances.get(key, 0) + count
     users = sorted(instances.items())
     report.append("")
@@ -229,22 +249,45 @@ def main():
         state = f"hit {count}" if count else "MISSED"
         report.append(f"  {state:<12} {filename}:{line} {hier}")
 
-    # verdict
+    # verdict: every checked unit, the total and every cover point
     report.append("")
+    met = True
+    for unit, figures in rows:
+        if unit not in checked_units:
+            continue
+        if figures is None:
+            met = False
+            continue
+        for kind in DESIGN_TYPES:
+            hit, count = figures[kind]
+            if count and percent(hit, count) < args.target:
+                met = False
+                errors.append(f"rtl/{unit}: {kind} coverage {percent(hit, count):.1f}% "
+                              f"below {args.target:.0f}%")
+    for unit in checked_units:
+        if unit not in design:
+            errors.append(f"rtl/{unit}: checked unit without points")
     if total is None:
         errors.append("no RTL figure")
     else:
-        met = True
         for kind in DESIGN_TYPES:
             hit, count = total[kind]
             value = percent(hit, count)
             met = met and value >= args.target
-            report.append(f"{kind} coverage {value:.1f}% against {args.target:.0f}%: "
+            report.append(f"total {kind} coverage {value:.1f}% against {args.target:.0f}%: "
                           f"{'met' if value >= args.target else 'not met'}")
-        users_met = bool(users) and len(hit_users) == len(users)
-        report.append(f"cover points {len(hit_users)} of {len(users)} hit: "
-                      f"{'met' if users_met else 'not met'}")
-        report.append("verdict: " + ("met" if met and users_met else "not met"))
+            if value < args.target:
+                errors.append(f"total {kind} coverage {value:.1f}% below {args.target:.0f}%")
+    report.append(f"units checked: {' '.join(checked_units)}")
+    users_met = bool(users) and len(hit_users) == len(users)
+    report.append(f"cover points {len(hit_users)} of {len(users)} hit: "
+                  f"{'met' if users_met else 'not met'}")
+    if not users:
+        errors.append("no cover points in the merged data")
+    for (filename, line, hier), count in users:
+        if not count:
+            errors.append(f"cover point missed: {hier} ({filename}:{line})")
+    report.append("verdict: " + ("met" if met and users_met and not errors else "not met"))
     for error in errors:
         report.append(f"ERROR: {error}")
 
