@@ -1,0 +1,132 @@
+bind uln_job_fe uln_fe_cover u_fe_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_write(s_axil_wvalid && s_axil_wready),
+    .reg_strb(s_axil_wstrb),
+    .dispatch_fire(dispatch.valid && dispatch.ready),
+    .dispatch_job(dispatch.job),
+    .kill(kill),
+    .slot_held(u_job_table.held),
+    .slot_dispatched(u_job_table.dispatched),
+    .slot_harq(slot_harq),
+    .harq_allow(u_harq_lock.dispatch_allow),
+    .harq_full_event(u_harq_lock.full_event),
+    .abort_decide(u_job_table.abort_done),
+    .abort_kill(u_job_table.ab_kill),
+    .abort_refuse_slot(u_job_table.ab_refuse_slot),
+    .abort_posted(u_job_table.ab_posted),
+    .abort_duplicate(u_job_table.ab_duplicate),
+    .abort_free_entry(u_job_table.ab_free_entry),
+    .pending_valid(pending_valid),
+    .arb_request(arb_request),
+    .arb_strict(arb_strict),
+    .arb_weight(arb_weight),
+    .grant_take(grant_take),
+    .grant_queue(grant_queue),
+    .ring_cons(ring_cons),
+    .ring_size(ring_size),
+    .cpl_ring_full(u_completion.ring_full),
+    .cpl_enable(cpl_enable),
+    .cpl_prod(cpl_prod),
+    .cpl_cons(cpl_cons),
+    .irq_completion(u_irq_coalesce.completion),
+    .irq_count_hit(u_irq_coalesce.count_hit),
+    .irq_timer_hit(u_irq_coalesce.timer_hit),
+    .coal_timer(coal_timer),
+    .ctrl_quiesce(ctrl_quiesce),
+    .slot_busy(slot_busy)
+);
+
+bind uln_seg_calc uln_seg_cover u_seg_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .blk_fire(blk.valid && blk.ready && (blk.kind == TOK_BLOCK)),
+    .blk_params(blk.params),
+    .encode(opcode == OP_ENCODE),
+    .k0_step((state == MUL_K0) && mul_done),
+    .bg2(bg2),
+    .rv(rv),
+    .rule_error({
+      (state == E_CHECK) && (((blocks_up != blocks) ? e_hi[31:E_W] : e_lo[31:E_W]) != '0),
+      (state == DIV_E) && div_finish && ((div_quotient[DIV_W-1:E_W] != '0) || (div_quotient == '0)),
+      (state == DIV_SYMBOLS) && div_finish && (div_remainder != '0),
+      (state == STRIDE_CHECK) && (harq_bytes > harq_stride),
+      (state == NCB_CHECK) && (ncb_end <= (N_W + 1)'(k)),
+      (state == MUL_K) && (zc > ZC_W'(LANES)),
+      (state == BLOCKS_KNOWN) && field_error,
+      (state == CHECK) && !opcode_bad && !unsupported && tbs_bad,
+      (state == CHECK) && !opcode_bad && unsupported,
+      (state == CHECK) && opcode_bad
+    }),
+    .kill_calc(slot_killed && (state != IDLE) && (state != EMIT) && (state != JOB_END)),
+    .kill_emit(slot_killed && (state == EMIT) && out_free)
+);
+
+bind uln_dec_seq uln_seq_cover u_seq_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .out_of_order(order_valid && !order_head.job_end && !order_head.dropped &&
+                  !core_res_valid[head_core] && core_res_valid[!head_core] &&
+                  (core_res_slot[!head_core] == order_head.slot) &&
+                  (core_res_block[!head_core] > order_head.params.block)),
+    .both_decoding(((bank_state[0][0] == BANK_DECODING) || (bank_state[0][1] == BANK_DECODING)) &&
+                   ((bank_state[1][0] == BANK_DECODING) || (bank_state[1][1] == BANK_DECODING))),
+    .kill_token(tok_valid && (tok_kind == TOK_BLOCK) && kill[tok_slot]),
+    .kill_loaded(loaded_drop != '0),
+    .kill_item(cb.item_valid && cb.item_ready && !cb.item_end && kill[cb.item_slot])
+);
+
+bind uln_dec_core uln_core_cover u_core_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stop(stop),
+    .iterations(iterations),
+    .retry_start((state == ST_VERDICT) && retry_wanted && !killed),
+    .kill_start((state == ST_IDLE) && ctl.start_valid && kill[ctl.start_slot]),
+    .kill_decode((state == ST_DECODE) && kill[slot]),
+    .kill_unload(((state == ST_UNLOAD_WAIT) || (state == ST_UNLOAD)) && kill[slot])
+);
+
+bind uln_harq_pass uln_harq_cover #(
+    .LANES(LANES)
+) u_harq_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .block_take(block_take),
+    .block_harq(block.info.harq),
+    .block_first(block.info.first),
+    .block_index(block.info.block),
+    .combine_valid(s1_valid),
+    .combining(combining),
+    .lane_valid(s1_lane_valid),
+    .lane_filler(s1_filler),
+    .held(combine_h),
+    .incoming(combine_x),
+    .kill_pass((state != PASS_IDLE) && kill[ctx_slot]),
+    .kill_writeback((entry_valid[0] && kill[entry_slot[0]]) || (entry_valid[1] && kill[entry_slot[1]]))
+);
+
+bind uln_top uln_rr_cover u_rr_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kill(kill),
+    .cmd_fire(fill_rr.cmd_valid && fill_rr.cmd_ready),
+    .cmd_slot(fill_rr.cmd_slot),
+    .done(fill_rr.done_valid),
+    .llr_beat(data_rd[RD_LLR].rsp_valid && data_rd[RD_LLR].rsp_ready),
+    .llr_data(data_rd[RD_LLR].rsp_data)
+);
+
+bind uln_tb_segment uln_enc_cover u_enc_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tb_crc_spill((beat_state == BEAT_SPILL) && stream_room),
+    .block_crc(build_state == B_CRC),
+    .kill_read(job_valid && kill[job_slot])
+);
+
+bind uln_enc_path uln_enc_out_cover u_enc_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kill_write(((out_state == OUT_REQ) || (out_state == OUT_DATA)) && kill[out_slot])
+);

@@ -1,0 +1,9 @@
+rtl/chk/uln_fe_cover.sv
+rtl/chk/uln_seg_cover.sv
+rtl/chk/uln_seq_cover.sv
+rtl/chk/uln_core_cover.sv
+rtl/chk/uln_harq_cover.sv
+rtl/chk/uln_rr_cover.sv
+rtl/chk/uln_enc_cover.sv
+rtl/chk/uln_enc_out_cover.sv
+rtl/chk/uln_cover_bind.sv
