@@ -43,6 +43,7 @@ class uln_tb_tests;
         if (!found) run_encode(name, found);
         if (!found) run_cores(name, found);
         if (!found) run_directed(name, found);
+        if (!found) run_cover(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -53,6 +54,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_encode.svh"
   `include "uln_tb_tests_cores.svh"
   `include "uln_tb_tests_directed.svh"
+  `include "uln_tb_tests_cover.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);

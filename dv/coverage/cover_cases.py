@@ -1,0 +1,38 @@
+import argparse
+import sys
+
+from dv.model import code, gen, job as jobmodel, params
+
+SEED = 5000
+
+
+def tail_bytes(tbs):
+    return (tbs // 8) % 64 or 64
+
+
+def build(vs):
+    J = jobmodel.Job
+
+    # TB CRC that does not fit the last payload beat: 63 and 64 payload bytes there with CRC16
+    for salt, tbs in enumerate((504, 512)):
+        job = gen.sized(J(tbs=tbs, qm=2, rv=salt), 0.5)
+        seg = params.segment(job.tbs, job.bg)
+        if seg.c != 1 or seg.zc > 32 or tail_bytes(tbs) + 2 <= 64:
+            raise AssertionError(f"A = {tbs} does not spill the TB CRC at 32 lanes")
+        vs.encode("cover.vec", job, 100 + salt)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m dv.coverage.cover_cases")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    command = "python3 -m dv.coverage.cover_cases " + " ".join(argv if argv is not None else sys.argv[1:])
+    vs = gen.VectorSet(args.out, command, SEED, jobmodel.Registers())
+    code.layer_order(1)
+    code.layer_order(2)
+    build(vs)
+    vs.write()
+
+
+if __name__ == "__main__":
+    main()
