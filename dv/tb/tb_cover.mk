@@ -7,7 +7,7 @@ cover-cases: $(TB_COVER_CASES)
 $(TB_COVER_CASES): dv/coverage/cover_cases.py $(MODEL_SRC) $(MODEL_SCHEDULE)
 	$(PYTHON) -m dv.coverage.cover_cases --out $(TB_CASES)
 
-TB_COVER_TESTS := cover_regs cover_encode
+TB_COVER_TESTS := cover_regs cover_encode cover_desc
 
 TESTS += $(addprefix tb_,$(TB_COVER_TESTS))
 

@@ -3,6 +3,7 @@
     case (name)
       "cover_regs": test_cover_regs();
       "cover_encode": test_cover_encode();
+      "cover_desc": test_cover_desc();
       default: found = 1'b0;
     endcase
   endtask
@@ -50,4 +51,25 @@
       env.service();
     end
     env.drain(1_000_000, "TB CRC spill encodes");
+  endtask
+
+  // E_r of 2^21 from a symbol count below 2^20: G 2^21, Qm 8, two layers
+  task automatic test_cover_desc();
+    uln_tb_vec vec = small_vector();
+    uln_tb_job job;
+    int desc = int'(hdr("ULN_ST_DESC_ERROR"));
+    env.reset();
+    env.start(vec, 8'hFF);
+    job = make_job(vec, 6, "E_r of 2^21");
+    job.overrides["g"] = 1 << 21;
+    job.overrides["qm"] = 8;
+    job.overrides["layers"] = 2;
+    job.expect_kind = EXPECT_STATUS;
+    job.exp_status = desc;
+    job.no_data = 1;
+    env.check(env.build_status(job) == desc, $sformatf(
+              "E_r of 2^21: testbench rule gives 0x%02h, descriptor error expected", env.build_status(job)));
+    env.post(job);
+    env.post(make_job(vec, 6, "valid descriptor after the error"));
+    env.drain(200_000, "E_r range");
   endtask
