@@ -512,10 +512,9 @@ builds made with ``COVERAGE=1``, which adds ``--coverage-line`` and
 ``--coverage-user`` to the testbench build and gives every run its own data
 file. These builds and runs are placed in ``$(BUILD)/coverage`` and never
 replace the normal test builds. Every 32-lane test of both configurations is
-run, and of the 384-lane tests only ``tb_large`` and ``tb_multiblock``
-(``COV_LARGE_TESTS``) on the decode-only build, because the 384-lane builds
-are the slowest step of the target. The 384-lane tests left out are named in
-the summary.
+run (``COV_SMALL_TESTS``), and the 384-lane tests named in
+``COV_LARGE_TESTS`` on the shipped default build. The 384-lane tests left
+out are named in the summary.
 
 The data files of the tests that pass are merged with ``verilator_coverage
 --write``. A test on the known failing list that fails is not merged. Each
@@ -530,11 +529,13 @@ source lines:
 - a module built with more than one parameter set has its own points for
   each set, so a block counts as covered only in the sets that reached it.
 
-The target for both line and branch coverage is 90 percent of the RTL, and
-every ``cover property`` in the bound checkers and the testbench must be
-hit. A cover property is counted once per instance and is hit when any build
-reached it, because a build that leaves a unit out keeps the checker of its
-idle port.
+The target is 90 percent of lines and 90 percent of branches in each of
+the units ``fe``, ``dma``, ``seg``, ``rr``, ``harq``, ``core`` and ``enc``
+(``COV_UNITS``) and in the RTL as a whole. The remaining folders (``top``,
+``lib``, ``if`` and the package) are printed but not checked alone. Every
+cover point must be hit. A cover property or covergroup bin is counted once
+per instance and is hit when any build reached it, because a build that
+leaves a unit out keeps the checker of its idle port.
 
 .. list-table::
    :header-rows: 1
@@ -553,17 +554,153 @@ idle port.
        ``first_level`` of ``uln_qc_shifter`` (by line range)
      - called only to compute localparams, which Verilator evaluates during
        elaboration, so their blocks never count at run time
+   * - the arms of ``k0_numerator`` in ``uln_seg_calc``, ``poly_of`` in
+       ``uln_core_crc``, ``segment_end`` in ``uln_rr_ctrl`` and the
+       saturating adders of ``uln_pkg`` (arm points only)
+     - each arm is a bare ``return``, and Verilator 5.052 places the arm's
+       counter after the return, so the arm reads zero however often it
+       runs; the ``else`` arms and the conditional operators inside the
+       arms are still counted, and the ``k0_numerator`` arms are counted by
+       the ``g_k0`` cover points instead
 
 The exclusions are read from ``dv/coverage/exclude.txt``, where each pattern
-carries its reason. A point in a file that is neither under ``rtl/`` nor
-excluded stops the target, and so does a line range that no longer holds a
-point after an edit of its file.
+carries its reason. A pattern may be limited to a line range and to
+Verilator point kinds (``@case``, ``@if``). A point in a file that is
+neither under ``rtl/`` nor excluded stops the target, and so does a line
+range that no longer holds a point after an edit of its file.
 
-The target prints a table of units and a verdict line for each figure, and
-writes them to ``$(BUILD)/coverage/summary.txt``. Every uncovered point is
-listed in ``missed_blocks.txt`` with its source line, and annotated sources
-are written to ``annotated/`` in the same folder. A figure below its target
-does not fail the target. It fails when a figure cannot be produced: a test
-that fails and is not a known failure, a passing test without a data file, a
+The target prints a table of units with a verdict for each, the cover
+points with their counts, and a verdict line, and writes them to
+``$(BUILD)/coverage/summary.txt``. Every uncovered point is listed in
+``missed_blocks.txt`` with its source line, and annotated sources are
+written to ``annotated/`` in the same folder. The target fails when a
+checked unit or the total is below 90 percent in lines or branches, when a
+cover point is missed, and when a figure cannot be produced: a test that
+fails and is not a known failure, a passing test without a data file, a
 unit without points, or a line of the data or of the report that cannot be
 read.
+
+Cover points
+------------
+
+Cover points are ``cover property`` statements in bound modules of their
+own (``rtl/chk/uln_*_cover.sv``, bound by ``rtl/chk/uln_cover_bind.sv``)
+and in the testbench (``dv/tb/uln_tb_cover.sv`` on both masters,
+``uln_tb_axil_chk`` and ``uln_tb_axi_chk``). Points in a generate loop are
+named by their loop index (``g_rv[2].c_decode`` is a decode job with RV 2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module, bound in
+     - Points
+     - Event
+   * - ``uln_fe_cover``, ``uln_job_fe``
+     - ``g_rv[0..3]``, ``g_qm[0..4]`` (``c_decode``, ``c_encode``)
+     - a decode and an encode job dispatched with each RV and each Qm (1, 2,
+       4, 6, 8)
+   * -
+     - ``c_decode_lbrm``, ``c_encode_lbrm``, ``c_decode_retry``,
+       ``c_decode_csi``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
+     - limited buffer, retry and CSI jobs, encodes with G not a multiple of
+       8 and an output buffer off a 64-byte boundary
+   * -
+     - ``c_harq_first_rv_mid``, ``c_harq_combine``
+     - a HARQ first transmission with RV 1 to 3 (mid-buffer start on an
+       empty soft buffer), a combining job
+   * -
+     - ``c_ring_mixed_ops``, ``c_ring_wrap``
+     - an encode after a decode in one ring or the other way round, a
+       consumer index wrapping to 0
+   * -
+     - ``c_kill_before_dispatch``, ``c_kill_harq_job``
+     - a kill of a fetched job before dispatch, of a dispatched HARQ job
+   * -
+     - ``c_harq_held_other_passes``, ``c_harq_invalid_full``
+     - a dispatch while a HARQ job waits for its process, the
+       invalid-process table full with a completion held
+   * -
+     - ``c_abort_killed``, ``c_abort_pending``, ``c_abort_pending_again``,
+       ``c_abort_refused_committed``, ``c_abort_refused_unposted``,
+       ``c_abort_refused_table_full``
+     - each abort outcome, an abort refused with all four pending entries
+       in use
+   * -
+     - ``c_arb_weight_zero``, ``c_arb_strict_over_weighted``
+     - a grant to a weighted queue of weight 0 against other weighted
+       requests, a strict grant with weighted requests waiting
+   * -
+     - ``c_cpl_ring_full``, ``c_irq_count``, ``c_irq_count_before_timer``,
+       ``c_irq_timer``, ``c_quiesce_busy``, ``c_write_without_byte0``
+     - a full completion ring, interrupt by count alone, by count with a
+       timer set, by timer alone, QUIESCE with busy slots, a register write
+       with the byte 0 strobe low
+   * - ``uln_seg_cover``, ``uln_seg_calc``
+     - ``g_set[0..7]`` (``c_bg1``, ``c_bg2``)
+     - a decode block of each lifting-size set on each base graph
+   * -
+     - ``c_zc_min``, ``c_filler_four_columns``, ``c_repetition``,
+       ``c_multi_block``, ``c_encode_multi_block``
+     - Zc 2, four or more columns of filler, E above the non-filler part of
+       the circular buffer, a second block of a decode and of an encode
+   * -
+     - ``g_k0[0..3]`` (``c_bg1``, ``c_bg2``)
+     - the k0 numerator of each RV on each base graph
+   * -
+     - ``g_rule[0..9].c_error``
+     - each descriptor check failing, in check order: opcode, unsupported
+       feature, TBS, fields, Zc above ``LANES``, Ncb inside the filler,
+       HARQ stride, G not a multiple of Qm times layers, E range per block,
+       E range of the larger blocks
+   * -
+     - ``c_kill_calc``, ``c_kill_emit``
+     - a kill during the calculation and while blocks are handed out
+   * - ``uln_seq_cover``, ``uln_dec_seq``
+     - ``c_cores_out_of_order``, ``c_cores_both_decoding``
+     - a later block of the job at the head of the order queue finished on
+       the other core first, both cores decoding
+   * -
+     - ``c_kill_token``, ``c_kill_loaded``, ``c_kill_concat``
+     - a kill of a block token, of a loaded bank before its start, of a
+       result on its way to the concatenator
+   * - ``uln_rr_cover``, ``uln_top``
+     - ``c_llr_beat_saturated``, ``c_kill_fill``
+     - an LLR beat of 64 saturated values (127, -127 or -128), a kill while
+       the input path fills a bank
+   * - ``uln_harq_cover``, ``uln_harq_pass``
+     - ``c_first_transmission``, ``c_combining``, ``c_later_block``,
+       ``c_combine_saturated``
+     - passes of first transmissions and of combinations, a pass of block 1
+       or later, a combined value saturated
+   * -
+     - ``c_kill_pass``, ``c_kill_writeback``
+     - a kill during a pass, a kill with write-back entries in flight
+   * - ``uln_core_cover``, ``uln_dec_core``
+     - ``c_stop_first_sweep``, ``c_stop_later_sweep``, ``c_retry``
+     - early termination in the first sweep and later, a retry attempt
+   * -
+     - ``c_kill_start``, ``c_kill_decode``, ``c_kill_unload``
+     - a kill at the start, during the decode and around the unload
+   * - ``uln_enc_cover``, ``uln_tb_segment``
+     - ``c_tb_crc_spill``, ``c_block_crc``, ``c_kill_payload_read``
+     - a TB CRC that does not fit the last payload beat, a CB CRC attached,
+       a kill while the payload is read
+   * - ``uln_enc_out_cover``, ``uln_enc_path``
+     - ``c_kill_coded_write``
+     - a kill while coded bits are written
+   * - ``uln_tb_cover``, data and HARQ masters
+     - ``g_order.c_r_interleaved``, ``g_order.c_r_out_of_order`` (data
+       master)
+     - read beats of two bursts interleaved, a read burst finishing ahead
+       of an older one of another ID
+   * -
+     - ``g_id[n].g_read.c_error``, ``g_id[n].g_write.c_error``
+     - an error response on every read and write ID of the master
+   * -
+     - ``c_reset_in_write``, ``g_coded.c_reset_in_coded_write``
+     - reset between the first and last beat of a write burst, of a coded
+       write (ID 5)
+   * - ``uln_tb_axil_chk``, ``uln_tb_axi_chk``
+     - unnamed
+     - a write and a read of one register together; W data ahead of its
+       address, 8 reads and 4 writes open

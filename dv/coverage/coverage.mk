@@ -10,9 +10,10 @@ COV_SMALL_TESTS = $(addprefix tb_,$(TB_SMALL_TESTS) $(TB_DIRECTED_SMALL)) tb_cas
 	$(addprefix tb_corner_,$(TB_CORNERS)) tb_encode_none tb_harq_none \
 	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS) $(TB_COVER_TESTS))
 
-# one 384-lane build, with the two-core, HARQ multi-block and 384-lane encode tests
-COV_LARGE_TESTS ?= tb_large tb_multiblock $(addprefix tb_,$(TB_CORES_TESTS)) tb_cores_random \
-	tb_harq_multiblock $(addprefix tb_,$(TB_ENCODE_LARGE_TESTS))
+# every test of the 384-lane default build; its instrumented build is the slowest step of the target
+COV_LARGE_TESTS ?= tb_large tb_multiblock tb_kill_multiblock tb_throughput \
+	$(addprefix tb_,$(TB_DIRECTED_LARGE) $(TB_CORES_TESTS) $(TB_HARQ_LARGE_TESTS) $(TB_ENCODE_LARGE_TESTS)) \
+	tb_cores_random tb_throughput_harq tb_fill_harq
 
 COV_TESTS ?= $(COV_SMALL_TESTS) $(COV_LARGE_TESTS)
 COV_LEFT_OUT = $(filter-out $(COV_TESTS),$(filter tb_%,$(TESTS)))
