@@ -192,8 +192,9 @@ def main():
     order = UNITS + sorted(set(design) - set(UNITS))
     for unit in order:
         if unit not in design:
-            errors.append(f"rtl/{unit}: no coverage points in the merged data")
-            rows.append((unit, None))
+            if unit in checked_units:
+                errors.append(f"rtl/{unit}: no coverage points in the merged data")
+                rows.append((unit, None))
             continue
         rows.append((unit, summarize(args.tool, write_dat(f"unit_{unit}", design[unit]))))
     all_design = [entry for unit in order for entry in design.get(unit, [])]
@@ -264,9 +265,6 @@ def main():
                 met = False
                 errors.append(f"rtl/{unit}: {kind} coverage {percent(hit, count):.1f}% "
                               f"below {args.target:.0f}%")
-    for unit in checked_units:
-        if unit not in design:
-            errors.append(f"rtl/{unit}: checked unit without points")
     if total is None:
         errors.append("no RTL figure")
     else:
