@@ -153,7 +153,8 @@ Vectors come from the bit-true model. The case set
 ``throughput.vec`` and others) by ``make vectors``, the HARQ set
 (``harq.vec``, ``harq_large.vec``) by ``make harq-cases`` and the encode set
 (``encode_cases.vec``, ``encode_large.vec``, ``encode_loop.vec``) by ``make
-encode-cases``. The throughput and input-path set (``throughput_harq.vec``,
+encode-cases``, and the cover set (``cover.vec``) by ``make cover-cases``,
+which runs ``python3 -m dv.coverage.cover_cases`` on the same model. The throughput and input-path set (``throughput_harq.vec``,
 ``fill.vec``) is written next to the bulk set by ``python3 -m dv.model.gen
 --set tput``, which the targets of ``tb_throughput_harq`` and
 ``tb_fill_harq`` run. The test targets depend on these targets. A HARQ job of the
@@ -178,77 +179,77 @@ Tests
    * - ``tb_regs``
      - 32
      - Reset value of every register. Field masks of every RW register, bits that read as zero, RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset after every RW register was written.
-     - write and read in one cycle
+     - ``uln_tb_axil_chk`` (write and read together)
      - register access types
    * - ``tb_decode_one``
      - 32
      - One decode job end to end, then CONS, SEQ, CPL_PROD, IRQ_PENDING, IRQ_STATUS, STATUS.IDLE, and ``irq`` against IRQ_ENABLE.
-     - first completion
+     -
      - first landing
    * - ``tb_arbitration``
      - 32
      - Jobs posted on several rings with fetch disabled, then enabled. The descriptor reads must follow strict order, weighted round robin with weights 3, 1, 2, 0 (as 1) and 4, and two strict queues over weighted ones.
-     - weight 0, strict and weighted together
+     - ``c_arb_weight_zero``, ``c_arb_strict_over_weighted``
      - arbitration rule
    * - ``tb_backpressure``
      - 32
      - Every job of the case, bulk and bulk-encode sets over all eight rings of 8 entries (ring wrap), random ready at 60 percent on every channel, latency 1 to 48, interleaved read beats, reserved descriptor bits and address bits 63 to 48 set at random on half the jobs.
-     - interleaved R beats, out-of-order bursts, W before AW, ring wrap
+     - ``c_r_interleaved``, ``c_r_out_of_order``, ``c_ring_wrap``, ``g_set``, ``uln_tb_axi_chk`` (W before AW)
      - R10 (early-termination counts on noisy vectors)
    * - ``tb_bus_error_fetch``
      - 32
      - SLVERR on the second descriptor of a ring, DECERR on another ring. FETCH_ERROR, the GLOBAL_ERROR queue bit, IRQ_STATUS.ERROR and ``irq`` are set, CONS and SEQ stay, other rings run, and ERROR cannot be cleared in IRQ_STATUS. Clearing FETCH_ERROR in the ring's STATUS clears the GLOBAL_ERROR bit and the other way round, and the ring resumes at the same descriptor.
-     - error on ID 0
+     - ``g_id[0].g_read.c_error`` (data)
      - fetch error
    * - ``tb_bus_error_job``
      - 32
      - One error response each on an LLR read, a CSI read, a payload write and a report write of a job with three jobs queued behind it and one on another ring, chosen by address, and one on the second LLR burst of a job chosen by ID and burst count. The job completes with bus error, the others match the model, and the time from the error to the record is printed and bounded by 50,000 cycles.
-     - error on IDs 1, 2, 4 and 6
+     - ``g_id[1]`` and ``g_id[2]`` read, ``g_id[4]`` and ``g_id[6]`` write errors (data)
      - R1 (single-block jobs)
    * - ``tb_bus_error_cpl``
      - 32
      - SLVERR on the second completion record. GLOBAL_ERROR bit 0 and ``irq`` are set, CPL_PROD stays at the failed record, no record is written for 20,000 cycles nor after the bit is cleared, and after a reset a new job completes.
-     - error on ID 7
+     - ``g_id[7].g_write.c_error`` (data)
      - completion write error
    * - ``tb_abort``
      - 32
      - Abort of a job while its input is read and of one while it decodes (killed, status aborted, later jobs match the model). Under QUIESCE, four aborts to unfetched jobs of one ring are pending and appear in PENDING_ABORT, a fifth is refused with the table full, and a repeated abort of a pending job still answers pending. Refused aborts of a completed job, a never-posted sequence number, an empty ring and a disabled ring. Pending-aborted jobs complete aborted without touching their buffers. Enabling a ring again empties its pending aborts, so the reused sequence number 0 decodes normally.
-     - each abort outcome, full table
+     - ``c_abort_killed``, ``c_abort_pending``, ``c_abort_pending_again``, ``c_abort_refused_table_full``, ``c_abort_refused_unposted``, ``c_kill_fill``, ``c_kill_decode``
      - R5, R1 (abort)
    * - ``tb_abort_race``
      - 32
      - 24 aborts swept in 8-cycle steps across a job's completion write. Killed or pending aborts must give status aborted, refused ones a model result, and no job gets two records.
-     - killed and refused in one sweep
+     - ``c_abort_killed``, ``c_abort_refused_committed``
      - R5 (abort at the commit point)
    * - ``tb_desc_error``
      - 32
      - Each descriptor error of the validation list (opcode, TBS 0, 28 and over 152 blocks, QM, MAX_ITER 0, G 0 and not a multiple of QM times layers, E of 2^20, LBRM with TBS_LBRM 0, Zc above ``LANES``), the check order (opcode before unsupported before field checks), unsupported encode and HARQ, and every case and encode vector that asks for a missing feature. None of these jobs touches its buffers, and a valid job after them decodes.
-     - every validation rule
+     - ``g_rule[0..8].c_error``
      - unsupported features, descriptor errors
    * - ``tb_cpl_full``
      - 32
      - A completion ring of 4 holds 3 records while CPL_CONS is held back, CPL_PROD stays for 5,000 cycles, then each CONS step releases exactly one record. With CPL_CTRL.ENABLE clear no record is written until it is set again.
-     - full completion ring
+     - ``c_cpl_ring_full``
      - completion ring full and resumed
    * - ``tb_irq``
      - 32
      - Count trigger at 3 (no ``irq`` after 2, ``irq`` within 8 cycles of the third record's response), IRQ_ENABLE masking, W1C clearing IRQ_PENDING, the count trigger firing when COAL_COUNT is lowered to IRQ_PENDING, timer trigger of 400 cycles alone (``irq`` 400 to 416 cycles after the oldest record's response, also with a second completion inside the window), and the count trigger with a long timer.
-     - count, timer, both
+     - ``c_irq_count``, ``c_irq_timer``, ``c_irq_count_before_timer``
      - interrupt coalescing
    * - ``tb_quiesce_reset``
      - 32
      - QUIESCE under traffic: STATUS.IDLE and QUIESCED with no burst open at the memory, no fetch or burst for 3,000 cycles, every fetched job completed and no unfetched one. Clearing QUIESCE resumes. A second quiesce is followed by reset, reset values, and a new job.
-     - quiesce with jobs in slots
+     - ``c_quiesce_busy``
      - R3 (quiesce then reset)
    * - ``tb_reset_traffic``
      - 32
      - Reset while reads are open, and again in the middle of a write burst, with the memory model ports reset too. A read and a write in the first cycle after reset, reset values, no burst for 500 cycles, then new jobs complete.
-     - reset inside a write burst
+     - ``c_reset_in_write`` (data)
      - R3 (reset in mid-traffic)
    * - ``tb_rand_init``
      - 32
      - Random initial state of every flop (``+verilator+rand+reset+2``), reset, reset values and two jobs.
-     - random initial state
+     -
      - control state reset
    * - ``tb_cases``
      - 32
@@ -258,52 +259,52 @@ Tests
    * - ``tb_corner_zc_min``
      - 32
      - Jobs with Zc 2.
-     -
+     - ``c_zc_min``
      - smallest lifting size
    * - ``tb_corner_filler``
      - 32
      - Jobs with at least four columns of filler bits, among them BG2 with A of 104 and 168.
-     -
+     - ``c_filler_four_columns``
      - maximum filler, R9
    * - ``tb_corner_rv_mid``
      - 32
      - Jobs with RV 1, 2 or 3.
-     -
+     - ``g_rv[1..3].c_decode``, ``g_k0``
      - redundancy version starting mid-buffer
    * - ``tb_corner_saturated``
      - 32
      - Jobs whose LLRs are all 127, -127 or -128.
-     -
+     - ``c_llr_beat_saturated``
      - all-saturated LLRs
    * - ``tb_corner_first_sweep``
      - 32
      - Early-termination jobs that stop after the first sweep.
-     -
+     - ``c_stop_first_sweep``
      - termination in the first sweep
    * - ``tb_corner_early_term``
      - 32
      - Early-termination jobs that stop later, including stops before a shorter layer.
-     -
+     - ``c_stop_later_sweep``
      - R7, R10
    * - ``tb_corner_lbrm``
      - 32
      - Limited-buffer jobs on every RV.
-     -
+     - ``c_decode_lbrm``
      - limited buffer
    * - ``tb_corner_repetition``
      - 32
      - Jobs whose E exceeds the non-filler circular buffer, including +31 and -31 on alternate streams, each placed at LLR buffer alignments 0, 1, 33 and 63.
-     -
+     - ``c_repetition``
      - repetition, R4
    * - ``tb_corner_csi``
      - 32
      - CSI-mode jobs.
-     -
+     - ``c_decode_csi``
      - CSI, R11 (CSI decode)
    * - ``tb_corner_retry``
      - 32
      - Retry jobs, with and without offset overrides.
-     -
+     - ``c_decode_retry``, ``c_retry``
      - retry with the second offset
    * - ``tb_large``
      - 384
@@ -313,12 +314,12 @@ Tests
    * - ``tb_multiblock``
      - 384
      - Every job of ``multiblock.vec`` (C of 2 to 4 on both base graphs).
-     -
+     - ``c_multi_block``, ``c_cores_both_decoding``
      - blocks on two cores in order
    * - ``tb_kill_multiblock``
      - 384
      - A read error inside block 1 of a multi-block job, a payload write error, and an abort while a multi-block job decodes, each with every multi-block job queued behind it.
-     -
+     - ``c_kill_token``, ``c_kill_concat``
      - R1 (multi-block)
    * - ``tb_throughput``
      - 384
@@ -328,7 +329,7 @@ Tests
    * - ``tb_cores_order``
      - 384
      - Every multi-block job of ``multiblock.vec`` and ``random.vec`` on the queue each names, with 80% ready and up to 24 cycles of latency on the data master. At least one block must finish before the block ahead of it in its job.
-     -
+     - ``c_cores_out_of_order``
      - blocks finishing out of order on two cores
    * - ``tb_cores_retry``
      - 384
@@ -338,7 +339,7 @@ Tests
    * - ``tb_cores_kill``
      - 384
      - The multi-block job with the most blocks and retry set, queued behind two throughput blocks and ahead of the other multi-block jobs: an abort once its blocks hold all four banks, an LLR read error in its last block, and an abort while both cores decode it. Every later job must complete against the model.
-     -
+     - ``c_kill_loaded``
      - kill with blocks in every bank and on both cores
    * - ``tb_cores_reset``
      - 384
@@ -373,47 +374,47 @@ Tests
    * - ``tb_harq_combine``
      - full 32
      - Processes 1 and 2 in two rings with a decode job, random ready and latency on both masters, then the pairs again on process 101 in one ring and on process 65,535 from two rings.
-     - first transmission fails, combination passes
+     - ``c_harq_combine``, ``c_combining``
      - HARQ combining, RV 0 then RV 2
    * - ``tb_harq_rv_mid``
      - full 32
      - First transmissions with RV 2 and RV 3, then again over soft buffers that hold the other job's values. No HARQ read burst at all.
-     - RV starting mid-buffer on an empty soft buffer
+     - ``c_harq_first_rv_mid``, ``c_first_transmission``
      - first transmission skips the read
    * - ``tb_harq_corners``
      - full 32
      - Pairs on processes 5 to 8: saturated LLRs with about six copies per position combined into saturation, limited buffer (RV 0 then 3), maximum filler (filler stored as +127), Zc 2. Then HARQ_STRIDE below C S gives a descriptor error and no HARQ burst.
-     - all-saturated LLRs, maximum filler, smallest lifting size
+     - ``c_combine_saturated``, ``g_rule[6].c_error``
      - HARQ corner cases
    * - ``tb_harq_lock``
      - full 32
      - With HARQ write responses 3,000 to 4,000 cycles late, a first transmission and its combining job in one ring, and again in two rings, each with a job on another process in a third ring. The combining job's first read must come after the response of every earlier write to the process, and after every line of its blocks was written, and the other job's first HARQ write must come before that read.
-     - held process, other process passes
+     - ``c_harq_held_other_passes``
      - HARQ ownership, ordering of two jobs on one process
    * - ``tb_harq_abort``
      - full 32
      - Abort of a first transmission on process 20 while its write-back is open, with a combining job queued behind it (HARQ invalid, no data moved, HARQ_INVALID set on the aborted job). A first transmission clears the entry and a combination decodes. Abort on process 21 while the LLRs are read and before any HARQ write, a combining job completing HARQ invalid, HARQ_INV_CLEAR, and a combination over a soft buffer loaded by the testbench.
-     - abort in write-back, abort before the first HARQ write
+     - ``c_kill_writeback``, ``c_kill_pass``, ``c_kill_harq_job``
      - R2, R12, abort while HARQ write-back is in flight
    * - ``tb_harq_inv_full``
      - full 32
      - Nine first transmissions killed by LLR read errors on processes 30 to 38. After eight the table is full, the ninth completion waits with GLOBAL_ERROR bit 1, IRQ_STATUS.HARQ_INV_FULL and ``irq`` set, and is written after one HARQ_INV_CLEAR. Both bits clear by W1C, and a clear of an absent process changes nothing.
-     - full invalid-process table
+     - ``c_harq_invalid_full``
      - R12 (read error before any HARQ write), table full
    * - ``tb_harq_bus_error``
      - full 32
      - SLVERR on the first HARQ write of a first transmission and DECERR on the HARQ read of a combining job, each beside a HARQ job on another process and a decode job. The failing job completes with bus error, C blocks and HARQ_INVALID, its process enters the table, and the others match the model.
-     - error on HARQ IDs 0 and 1
+     - ``g_id[0].g_read.c_error`` and ``g_id[1].g_write.c_error`` (HARQ)
      - an error fails only its own job
    * - ``tb_harq_reset``
      - full 32
      - Reset while a HARQ write burst is half done, with the memory model ports reset too, reset values and an access in the first cycle after reset, no burst for 500 cycles, then HARQ jobs on the same processes match the model.
-     - reset inside a HARQ write burst
+     - ``c_reset_in_write`` (HARQ)
      - R3 on the HARQ master
    * - ``tb_harq_multiblock``
      - full 384
      - Process 40 (three blocks, RV 0 then RV 2) and its first transmission again on process 41, random ready and latency on both masters.
-     - several blocks in one soft buffer
+     - ``c_later_block``
      - block offsets r S
    * - ``tb_harq_none``
      - 32
@@ -423,32 +424,32 @@ Tests
    * - ``tb_encode_cases``
      - full 32
      - Every job of ``encode.vec``, ``encode_cases.vec`` and ``random_lanes32_encode.vec`` (every RV with maximum filler, every Qm with G not a multiple of 8, three layers, limited buffer on every RV, Zc 2), input and output at byte offsets 0, 1, 17, 33, 62 and 63, compared bit for bit. Blocks above ``LANES`` end with a descriptor error.
-     - G not a multiple of 8, unaligned start and end
+     - ``g_rv`` and ``g_qm`` (``c_encode``), ``c_encode_lbrm``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
      - encoder and rate matcher
    * - ``tb_encode_mixed``
      - full 32
      - The encode cases and the usable decode cases shuffled, every other job on ring 0 and the rest over random rings, ready at 60 percent and latency up to 48 on both masters.
-     - encode and decode in one ring
+     - ``c_ring_mixed_ops``
      - mixed traffic
    * - ``tb_encode_loop``
      - full 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.
-     - encoder output decoded
+     -
      - end-to-end consistency
    * - ``tb_encode_abort``
      - full 32
      - SLVERR on a payload read (ID 3), DECERR on a coded write (ID 5), an abort while the payload is read and one while coded bits are written, each with encode and decode jobs behind it that must match the model.
-     - error on IDs 3 and 5
+     - ``g_id[3].g_read.c_error``, ``g_id[5].g_write.c_error`` (data), ``c_kill_payload_read``, ``c_kill_coded_write``
      - an error fails only its own job, abort of an encode
    * - ``tb_encode_reset``
      - full 32
      - Reset while a coded write is open, reset values, no burst for 500 cycles, then encode jobs match the model.
-     - reset during an encode
+     - ``g_coded.c_reset_in_coded_write``
      - R3 on the encode path
    * - ``tb_encode_large``
      - full 384
      - Every job of ``encode_large.vec`` (A of 3,824 with CRC16 and 3,840 with CRC24A, several blocks on both base graphs), ``encode.vec``, ``multiblock_encode.vec`` and ``random_encode.vec``.
-     -
+     - ``c_encode_multi_block``, ``c_block_crc``
      - large lifting sizes
    * - ``tb_encode_throughput``
      - full 384
@@ -460,6 +461,21 @@ Tests
      - Every job of ``encode.vec`` and ``encode_cases.vec`` completes unsupported and every data write burst has ID 7.
      -
      - encoder left out of the build
+   * - ``tb_cover_regs``
+     - full 32
+     - CONTROL, ARB_MODE, IRQ_ENABLE, CPL_CTRL and the CTRL register of every ring are written with every strobe, then with the byte 0 strobe low (the field must keep its value), with only the byte 0 strobe (the field must change) and with no strobe (nothing changes).
+     - ``c_write_without_byte0``
+     - byte strobes of byte 0 fields
+   * - ``tb_cover_encode``
+     - full 32
+     - Each job of ``cover.vec`` (BG1 encodes of A = 504 and 512, 63 and 64 payload bytes in the last beat, whose 16-bit TB CRC needs another beat) six times at the encode alignments, compared bit for bit.
+     - ``c_tb_crc_spill``
+     - TB CRC past the last payload beat
+   * - ``tb_cover_desc``
+     - full 32
+     - A descriptor with G = 2^21, Qm 8 and two layers, whose symbol count per block is below 2^20 but whose E_r is 2^21, must complete with a descriptor error and no data moved, and a valid job after it must match the model.
+     - ``g_rule[9].c_error``
+     - E_r range after the symbol count passes
 
 Coverage of findings
 --------------------
@@ -704,3 +720,12 @@ named by their loop index (``g_rv[2].c_decode`` is a decode job with RV 2).
      - unnamed
      - a write and a read of one register together; W data ahead of its
        address, 8 reads and 4 writes open
+
+These items of the tests above have no cover property and are checked by
+the tests' own assertions only: the first completion after reset
+(``tb_decode_one``), the random initial state (``tb_rand_init``), a first
+transmission that fails followed by a combination that passes (a property
+of the HARQ vectors, compared with the model in ``tb_harq_combine``), an
+abort before the first HARQ write (``tb_harq_abort``), the unaligned end of
+an encode's output buffer (``tb_encode_cases``) and the decode of encoder
+output (``tb_encode_loop``).
