@@ -547,8 +547,8 @@ source lines:
 
 The target is 90 percent of lines and 90 percent of branches in each of
 the units ``fe``, ``dma``, ``seg``, ``rr``, ``harq``, ``core`` and ``enc``
-(``COV_UNITS``) and in the RTL as a whole. The remaining folders (``top``,
-``lib``, ``if`` and the package) are printed but not checked alone. Every
+(``COV_UNITS``) and in the RTL as a whole. The remaining folders (``top``
+and ``lib``) are printed but not checked alone. Every
 cover point must be hit. A cover property or covergroup bin is counted once
 per instance and is hit when any build reached it, because a build that
 leaves a unit out keeps the checker of its idle port.
@@ -571,13 +571,16 @@ leaves a unit out keeps the checker of its idle port.
      - called only to compute localparams, which Verilator evaluates during
        elaboration, so their blocks never count at run time
    * - the arms of ``k0_numerator`` in ``uln_seg_calc``, ``poly_of`` in
-       ``uln_core_crc``, ``segment_end`` in ``uln_rr_ctrl`` and the
-       saturating adders of ``uln_pkg`` (arm points only)
+       ``uln_core_crc`` and ``segment_end`` in ``uln_rr_ctrl`` (arm points
+       only)
      - each arm is a bare ``return``, and Verilator 5.052 places the arm's
        counter after the return, so the arm reads zero however often it
        runs; the ``else`` arms and the conditional operators inside the
        arms are still counted, and the ``k0_numerator`` arms are counted by
        the ``g_k0`` cover points instead
+
+Verilator gives the functions of a package (``uln_pkg``, such as the
+saturating adders) no points, so they are not measured at all.
 
 The exclusions are read from ``dv/coverage/exclude.txt``, where each pattern
 carries its reason. A pattern may be limited to a line range and to
