@@ -194,7 +194,7 @@ Tests
    * - ``tb_backpressure``
      - 32
      - Every job of the case, bulk and bulk-encode sets over all eight rings of 8 entries (ring wrap), random ready at 60 percent on every channel, latency 1 to 48, interleaved read beats, reserved descriptor bits and address bits 63 to 48 set at random on half the jobs.
-     - ``c_r_interleaved``, ``c_r_out_of_order``, ``c_ring_wrap``, ``g_set``, ``uln_tb_axi_chk`` (W before AW)
+     - ``c_r_interleaved``, ``c_r_out_of_order``, ``c_ring_wrap``, ``c_set*``, ``uln_tb_axi_chk`` (W before AW)
      - R10 (early-termination counts on noisy vectors)
    * - ``tb_bus_error_fetch``
      - 32
@@ -224,7 +224,7 @@ Tests
    * - ``tb_desc_error``
      - 32
      - Each descriptor error of the validation list (opcode, TBS 0, 28 and over 152 blocks, QM, MAX_ITER 0, G 0 and not a multiple of QM times layers, E of 2^20, LBRM with TBS_LBRM 0, Zc above ``LANES``), the check order (opcode before unsupported before field checks), unsupported encode and HARQ, and every case and encode vector that asks for a missing feature. None of these jobs touches its buffers, and a valid job after them decodes.
-     - ``g_rule[0..8].c_error``
+     - ``c_rule_*`` but ``c_rule_unsupported`` and ``c_rule_e_range``
      - unsupported features, descriptor errors
    * - ``tb_cpl_full``
      - 32
@@ -269,7 +269,7 @@ Tests
    * - ``tb_corner_rv_mid``
      - 32
      - Jobs with RV 1, 2 or 3.
-     - ``g_rv[1..3].c_decode``, ``g_k0``
+     - ``c_decode_rv1`` to ``c_decode_rv3``, ``c_k0_*``
      - redundancy version starting mid-buffer
    * - ``tb_corner_saturated``
      - 32
@@ -384,7 +384,7 @@ Tests
    * - ``tb_harq_corners``
      - full 32
      - Pairs on processes 5 to 8: saturated LLRs with about six copies per position combined into saturation, limited buffer (RV 0 then 3), maximum filler (filler stored as +127), Zc 2. Then HARQ_STRIDE below C S gives a descriptor error and no HARQ burst.
-     - ``c_combine_saturated``, ``g_rule[6].c_error``
+     - ``c_combine_saturated``, ``c_rule_harq_stride``
      - HARQ corner cases
    * - ``tb_harq_lock``
      - full 32
@@ -424,7 +424,7 @@ Tests
    * - ``tb_encode_cases``
      - full 32
      - Every job of ``encode.vec``, ``encode_cases.vec`` and ``random_lanes32_encode.vec`` (every RV with maximum filler, every Qm with G not a multiple of 8, three layers, limited buffer on every RV, Zc 2), input and output at byte offsets 0, 1, 17, 33, 62 and 63, compared bit for bit. Blocks above ``LANES`` end with a descriptor error.
-     - ``g_rv`` and ``g_qm`` (``c_encode``), ``c_encode_lbrm``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
+     - ``c_encode_rv*``, ``c_encode_qm*``, ``c_encode_lbrm``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
      - encoder and rate matcher
    * - ``tb_encode_mixed``
      - full 32
@@ -474,7 +474,7 @@ Tests
    * - ``tb_cover_desc``
      - full 32
      - A descriptor with G = 2^21, Qm 8 and two layers, whose symbol count per block is below 2^20 but whose E_r is 2^21, must complete with a descriptor error and no data moved, and a valid job after it must match the model.
-     - ``g_rule[9].c_error``
+     - ``c_rule_e_range``
      - E_r range after the symbol count passes
 
 Coverage of findings
@@ -577,7 +577,7 @@ leaves a unit out keeps the checker of its idle port.
        counter after the return, so the arm reads zero however often it
        runs; the ``else`` arms and the conditional operators inside the
        arms are still counted, and the ``k0_numerator`` arms are counted by
-       the ``g_k0`` cover points instead
+       the ``c_k0_*`` cover points instead
 
 Verilator gives the functions of a package (``uln_pkg``, such as the
 saturating adders) no points, so they are not measured at all.
@@ -606,7 +606,9 @@ Cover points are ``cover property`` statements in bound modules of their
 own (``rtl/chk/uln_*_cover.sv``, bound by ``rtl/chk/uln_cover_bind.sv``)
 and in the testbench (``dv/tb/uln_tb_cover.sv`` on both masters,
 ``uln_tb_axil_chk`` and ``uln_tb_axi_chk``). Points in a generate loop are
-named by their loop index (``g_rv[2].c_decode`` is a decode job with RV 2).
+written out one by one, because Verilator merges the points of a generate
+loop into one (its hierarchy reads ``g_rv[*]``), which would count every
+RV as hit once any RV is.
 
 .. list-table::
    :header-rows: 1
@@ -615,7 +617,9 @@ named by their loop index (``g_rv[2].c_decode`` is a decode job with RV 2).
      - Points
      - Event
    * - ``uln_fe_cover``, ``uln_job_fe``
-     - ``g_rv[0..3]``, ``g_qm[0..4]`` (``c_decode``, ``c_encode``)
+     - ``c_decode_rv0`` to ``c_decode_rv3``, ``c_encode_rv0`` to
+       ``c_encode_rv3``, ``c_decode_qm1`` to ``c_decode_qm8``,
+       ``c_encode_qm1`` to ``c_encode_qm8``
      - a decode and an encode job dispatched with each RV and each Qm (1, 2,
        4, 6, 8)
    * -
@@ -655,7 +659,7 @@ named by their loop index (``g_rv[2].c_decode`` is a decode job with RV 2).
        timer set, by timer alone, QUIESCE with busy slots, a register write
        with the byte 0 strobe low
    * - ``uln_seg_cover``, ``uln_seg_calc``
-     - ``g_set[0..7]`` (``c_bg1``, ``c_bg2``)
+     - ``c_set0_bg1`` to ``c_set7_bg2``
      - a decode block of each lifting-size set on each base graph
    * -
      - ``c_zc_min``, ``c_filler_four_columns``, ``c_repetition``,
@@ -663,10 +667,13 @@ named by their loop index (``g_rv[2].c_decode`` is a decode job with RV 2).
      - Zc 2, four or more columns of filler, E above the non-filler part of
        the circular buffer, a second block of a decode and of an encode
    * -
-     - ``g_k0[0..3]`` (``c_bg1``, ``c_bg2``)
+     - ``c_k0_rv0_bg1`` to ``c_k0_rv3_bg2``
      - the k0 numerator of each RV on each base graph
    * -
-     - ``g_rule[0..9].c_error``
+     - ``c_rule_opcode``, ``c_rule_unsupported``, ``c_rule_tbs``,
+       ``c_rule_fields``, ``c_rule_zc_lanes``, ``c_rule_ncb_filler``,
+       ``c_rule_harq_stride``, ``c_rule_g_multiple``, ``c_rule_e_symbols``,
+       ``c_rule_e_range``
      - each descriptor check failing, in check order: opcode, unsupported
        feature, TBS, fields, Zc above ``LANES``, Ncb inside the filler,
        HARQ stride, G not a multiple of Qm times layers, E range per block,

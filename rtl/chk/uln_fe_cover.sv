@@ -51,22 +51,44 @@ module uln_fe_cover
   c_write_without_byte0 :
   cover property (@(posedge clk) disable iff (!rst_n) reg_write && !reg_strb[0] && reg_strb != '0);
 
-  // redundancy versions
-  for (genvar v = 0; v < 4; v++) begin : g_rv
-    c_decode :
-    cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.rv == 2'(v));
-    c_encode :
-    cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.rv == 2'(v));
-  end
-
-  // modulation orders
-  for (genvar m = 0; m < 5; m++) begin : g_qm
-    localparam logic [3:0] QM = (m == 0) ? 4'd1 : 4'(2 * m);
-    c_decode :
-    cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.qm == QM);
-    c_encode :
-    cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.qm == QM);
-  end
+  // redundancy versions and modulation orders, one point each because Verilator merges the
+  // points of a generate loop into one
+  c_decode_rv0 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.rv == 2'd0);
+  c_encode_rv0 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.rv == 2'd0);
+  c_decode_rv1 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.rv == 2'd1);
+  c_encode_rv1 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.rv == 2'd1);
+  c_decode_rv2 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.rv == 2'd2);
+  c_encode_rv2 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.rv == 2'd2);
+  c_decode_rv3 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.rv == 2'd3);
+  c_encode_rv3 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.rv == 2'd3);
+  c_decode_qm1 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.qm == 4'd1);
+  c_encode_qm1 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.qm == 4'd1);
+  c_decode_qm2 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.qm == 4'd2);
+  c_encode_qm2 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.qm == 4'd2);
+  c_decode_qm4 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.qm == 4'd4);
+  c_encode_qm4 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.qm == 4'd4);
+  c_decode_qm6 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.qm == 4'd6);
+  c_encode_qm6 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.qm == 4'd6);
+  c_decode_qm8 :
+  cover property (@(posedge clk) disable iff (!rst_n) decode_fire && desc.qm == 4'd8);
+  c_encode_qm8 :
+  cover property (@(posedge clk) disable iff (!rst_n) encode_fire && desc.qm == 4'd8);
 
   // job features
   c_decode_lbrm :

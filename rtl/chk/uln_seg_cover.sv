@@ -20,15 +20,56 @@ module uln_seg_cover
   assign decode_block = blk_fire && !encode;
   assign filler = blk_params.k - blk_params.k_prime;
 
-  // lifting sizes, each set on both base graphs
-  for (genvar s = 0; s < 8; s++) begin : g_set
-    c_bg1 :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(s));
-    c_bg2 :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(s));
-  end
+  // lifting sizes, each set on both base graphs, one point each because Verilator merges the
+  // points of a generate loop into one
+  c_set0_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(0));
+  c_set0_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(0));
+  c_set1_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(1));
+  c_set1_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(1));
+  c_set2_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(2));
+  c_set2_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(2));
+  c_set3_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(3));
+  c_set3_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(3));
+  c_set4_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(4));
+  c_set4_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(4));
+  c_set5_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(5));
+  c_set5_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(5));
+  c_set6_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(6));
+  c_set6_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(6));
+  c_set7_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && !blk_params.bg2 && blk_params.set_idx == SET_W'(7));
+  c_set7_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.bg2 && blk_params.set_idx == SET_W'(7));
 
   // decode corners
   c_zc_min :
@@ -44,19 +85,45 @@ module uln_seg_cover
   c_encode_multi_block :
   cover property (@(posedge clk) disable iff (!rst_n) blk_fire && encode && blk_params.block != '0);
 
-  // starting position numerator of each redundancy version on both base graphs
-  for (genvar v = 0; v < 4; v++) begin : g_k0
-    c_bg1 :
-    cover property (@(posedge clk) disable iff (!rst_n) k0_step && !bg2 && rv == 2'(v));
-    c_bg2 :
-    cover property (@(posedge clk) disable iff (!rst_n) k0_step && bg2 && rv == 2'(v));
-  end
+  // starting position numerator of each RV on both base graphs
+  c_k0_rv0_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && !bg2 && rv == 2'd0);
+  c_k0_rv0_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && bg2 && rv == 2'd0);
+  c_k0_rv1_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && !bg2 && rv == 2'd1);
+  c_k0_rv1_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && bg2 && rv == 2'd1);
+  c_k0_rv2_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && !bg2 && rv == 2'd2);
+  c_k0_rv2_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && bg2 && rv == 2'd2);
+  c_k0_rv3_bg1 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && !bg2 && rv == 2'd3);
+  c_k0_rv3_bg2 :
+  cover property (@(posedge clk) disable iff (!rst_n) k0_step && bg2 && rv == 2'd3);
 
   // descriptor validation, one point per rule in check order
-  for (genvar r = 0; r < 10; r++) begin : g_rule
-    c_error :
-    cover property (@(posedge clk) disable iff (!rst_n) rule_error[r]);
-  end
+  c_rule_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[0]);
+  c_rule_unsupported :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[1]);
+  c_rule_tbs :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[2]);
+  c_rule_fields :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[3]);
+  c_rule_zc_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[4]);
+  c_rule_ncb_filler :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[5]);
+  c_rule_harq_stride :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[6]);
+  c_rule_g_multiple :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[7]);
+  c_rule_e_symbols :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[8]);
+  c_rule_e_range :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_error[9]);
 
   // kills
   c_kill_calc :
