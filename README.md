@@ -167,7 +167,7 @@ wrapper `uln_core_top`, and does not exist yet.
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
-| Line and branch coverage of the RTL by 48 top-level tests (the 384-lane two-core, HARQ multi-block and encoder tests not included) | 92.3 percent of lines, 91.4 percent of branches; by unit, lines 86.4 (fe) to 98.5 (dma) percent, branches 86.6 (seg) to 95.3 (rr) percent; 13 of 13 cover properties hit | 90 percent | `make coverage` |
+| Line and branch coverage of the RTL by 64 top-level tests, every 32-lane test of the default build and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged); the bare build's `tb_encode_none` and `tb_harq_none` not run | total 96.9 percent of lines, 95.1 percent of branches; by unit, lines 93.8 (enc) to 98.7 (core) percent, branches 92.6 (dma, harq) to 97.8 (core) percent; 87 of 89 cover points hit, with each generate loop of cover properties counted as one point | 90 percent per unit, every cover point | `make coverage` steps, run in two parts (see the known issues) |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
@@ -224,16 +224,38 @@ or a weakness, with its reason.
 - `tb_rw_error_cycle` fails: no write latency it tries brings a read and a
   write error response of one slot to the data master in the same cycle, so
   that case is not reached. It is listed in `dv/known_failing.txt`.
-- Coverage is below 90 percent in three units: lines of the front end
-  (86.4) and segmentation (87.3), branches of segmentation (86.6) and the
-  HARQ combiner (88.2). Register writes without the byte-0 strobe, the
-  per-block CRC and tail spill states of the encoder's segmenter, and the
-  RV 1 to 3 arms of the k0 numerator in `uln_seg_calc` are never reached
-  (the last although `tb_corner_rv_mid` passes, so they may be dead logic).
-  `rom_write_edge` in `uln_core_pkg` is never called.
-- Only 13 cover properties exist. Most cover points of the test plan are
-  checked by the tests' own assertions and are not written as `cover
-  property`, so the cover-point figure says little.
+- `make coverage` has not completed in one run. Its instrumented builds
+  took about 57 minutes each (32-lane and 384-lane default builds side by
+  side, load near 30 on the shared machine), far beyond the CI budget. The
+  figure above comes from the same instrumented builds, run targets, merge
+  and `dv/coverage/report.py`, with the 32-lane tests run as `make
+  run-<test> COVERAGE=1 BUILD=build/coverage` beside a `make coverage` that
+  was stopped after its 384-lane tests. The bare build did not finish in
+  time, so `c_rule_unsupported` and the bare build's points are not in it.
+- The figure was measured before the cover properties in generate loops
+  were written out one by one. Verilator merges the points of a generate
+  loop into one (hierarchy `g_rv[*]`), so that figure counts each loop of
+  RVs, Qms, lifting-size sets, k0 arms and validation rules as one point.
+  The written-out points have not been run yet.
+- Two cover points were missed: `c_reset_in_coded_write` (the reset of
+  `tb_encode_reset` does not fall between the first and last W beat of a
+  coded write) and `c_kill_coded_write` (the aborts and errors of
+  `tb_encode_abort` do not reach the encode path while its coded-write
+  request or data is open).
+- Verilator 5.052 places the counter of an `if` or `case` arm after the
+  arm's statement, so an arm that is a bare `return` reads zero however
+  often it runs. This is why the RV 1 to 3 arms of `k0_numerator` in
+  `uln_seg_calc` read as unreached although `tb_corner_rv_mid` passes. The
+  arms of `k0_numerator`, `poly_of` and `segment_end` are excluded for that
+  reason and the k0 arms are counted by cover points instead. Writing the
+  result to a variable in each arm would let the tool count them. Package
+  functions (the saturating adders of `uln_pkg`) carry no points at all.
+- `rom_write_edge` in `uln_core_pkg` is never called.
+- These test plan items have no cover property and are checked by their
+  tests only: the first completion after reset, the random initial state,
+  a failed first transmission followed by a passing combination, an abort
+  before the first HARQ write, the unaligned end of an encode's output and
+  the decode of encoder output.
 - The HARQ address check counts every posted HARQ job without a record as
   owning its process, so an access to the process of a job still waiting
   for dispatch is not flagged.
