@@ -167,7 +167,7 @@ wrapper `uln_core_top`, and does not exist yet.
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
-| Line and branch coverage of the RTL by 64 top-level tests, every 32-lane test of the default build and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged); the bare build's `tb_encode_none` and `tb_harq_none` not run | total 96.9 percent of lines, 95.1 percent of branches; by unit, lines 93.8 (enc) to 98.7 (core) percent, branches 92.6 (dma, harq) to 97.8 (core) percent; 87 of 89 cover points hit, with each generate loop of cover properties counted as one point | 90 percent per unit, every cover point | `make coverage` steps, run in two parts (see the known issues) |
+| Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged) | not met: total 90.5 percent of lines, 88.7 percent of branches; below 90 are fe lines (87.0), dma branches (88.9), seg lines and branches (82.5, 79.2) and core branches (87.9); rr, harq and enc met; 87 of 89 cover points hit, each generate loop of cover properties counted as one point. Without the bare build's two tests every unit is met (lines 93.8 to 98.7, branches 92.6 to 97.8 percent, total 96.9 and 95.1) | 90 percent per unit, every cover point | `make coverage` steps, run in parts (see the known issues) |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
@@ -230,8 +230,15 @@ or a weakness, with its reason.
   figure above comes from the same instrumented builds, run targets, merge
   and `dv/coverage/report.py`, with the 32-lane tests run as `make
   run-<test> COVERAGE=1 BUILD=build/coverage` beside a `make coverage` that
-  was stopped after its 384-lane tests. The bare build did not finish in
-  time, so `c_rule_unsupported` and the bare build's points are not in it.
+  was stopped after its 384-lane tests, and the bare build's two tests run
+  on its instrumented binary by hand with the plusargs of their targets.
+- The bare build has its own points for every module whose parameters
+  differ from the default build, and its only tests (`tb_encode_none`,
+  `tb_harq_none`) post jobs that complete unsupported, so almost none of
+  those points is reached. They pull fe, dma, seg and core below 90
+  percent. Running decode tests on the bare build, or counting a source
+  point as covered when any build reaches it, would remove the gap. Neither
+  is done.
 - The figure was measured before the cover properties in generate loops
   were written out one by one. Verilator merges the points of a generate
   loop into one (hierarchy `g_rv[*]`), so that figure counts each loop of
