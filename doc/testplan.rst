@@ -162,7 +162,8 @@ Vectors come from the bit-true model. The case set
 ``throughput.vec`` and others) by ``make vectors``, the HARQ set
 (``harq.vec``, ``harq_large.vec``) by ``make harq-cases`` and the encode set
 (``encode_cases.vec``, ``encode_large.vec``, ``encode_loop.vec``) by ``make
-encode-cases``. The throughput and input-path set (``throughput_harq.vec``,
+encode-cases``, and the cover set (``cover.vec``) by ``make cover-cases``,
+which runs ``python3 -m dv.coverage.cover_cases`` on the same model. The throughput and input-path set (``throughput_harq.vec``,
 ``fill.vec``) is written next to the bulk set by ``python3 -m dv.model.gen
 --set tput``, which the targets of ``tb_throughput_harq`` and
 ``tb_fill_harq`` run. The test targets depend on these targets. A HARQ job of the
@@ -187,77 +188,77 @@ Tests
    * - ``tb_regs``
      - 32
      - Reset value of every register. Field masks of every RW register, bits that read as zero, RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset after every RW register was written.
-     - write and read in one cycle
+     - ``uln_tb_axil_chk`` (write and read together)
      - register access types
    * - ``tb_decode_one``
      - 32
      - One decode job end to end, then CONS, SEQ, CPL_PROD, IRQ_PENDING, IRQ_STATUS, STATUS.IDLE, and ``irq`` against IRQ_ENABLE.
-     - first completion
+     -
      - first landing
    * - ``tb_arbitration``
      - 32
      - Jobs posted on several rings with fetch disabled, then enabled. The descriptor reads must follow strict order, weighted round robin with weights 3, 1, 2, 0 (as 1) and 4, and two strict queues over weighted ones.
-     - weight 0, strict and weighted together
+     - ``c_arb_weight_zero``, ``c_arb_strict_over_weighted``
      - arbitration rule
    * - ``tb_backpressure``
      - 32
      - Every job of the case, bulk and bulk-encode sets over all eight rings of 8 entries (ring wrap), random ready at 60 percent on every channel, latency 1 to 48, interleaved read beats, reserved descriptor bits and address bits 63 to 48 set at random on half the jobs.
-     - interleaved R beats, out-of-order bursts, W before AW, ring wrap
+     - ``c_r_interleaved``, ``c_r_out_of_order``, ``c_ring_wrap``, ``c_set*``, ``uln_tb_axi_chk`` (W before AW)
      - R10 (early-termination counts on noisy vectors)
    * - ``tb_bus_error_fetch``
      - 32
      - SLVERR on the second descriptor of a ring, DECERR on another ring. FETCH_ERROR, the GLOBAL_ERROR queue bit, IRQ_STATUS.ERROR and ``irq`` are set, CONS and SEQ stay, other rings run, and ERROR cannot be cleared in IRQ_STATUS. Clearing FETCH_ERROR in the ring's STATUS clears the GLOBAL_ERROR bit and the other way round, and the ring resumes at the same descriptor.
-     - error on ID 0
+     - ``g_id[0].g_read.c_error`` (data)
      - fetch error
    * - ``tb_bus_error_job``
      - 32
      - One error response each on an LLR read, a CSI read, a payload write and a report write of a job with three jobs queued behind it and one on another ring, chosen by address, and one on the second LLR burst of a job chosen by ID and burst count. The job completes with bus error, the others match the model, and the time from the error to the record is printed and bounded by 50,000 cycles.
-     - error on IDs 1, 2, 4 and 6
+     - ``g_id[1]`` and ``g_id[2]`` read, ``g_id[4]`` and ``g_id[6]`` write errors (data)
      - R1 (single-block jobs)
    * - ``tb_bus_error_cpl``
      - 32
      - SLVERR on the second completion record. GLOBAL_ERROR bit 0 and ``irq`` are set, CPL_PROD stays at the failed record, no record is written for 20,000 cycles nor after the bit is cleared, and after a reset a new job completes.
-     - error on ID 7
+     - ``g_id[7].g_write.c_error`` (data)
      - completion write error
    * - ``tb_abort``
      - 32
      - Abort of a job while its input is read and of one while it decodes (killed, status aborted, later jobs match the model). Under QUIESCE, four aborts to unfetched jobs of one ring are pending and appear in PENDING_ABORT, a fifth is refused with the table full, and a repeated abort of a pending job still answers pending. Refused aborts of a completed job, a never-posted sequence number, an empty ring and a disabled ring. Pending-aborted jobs complete aborted without touching their buffers. Enabling a ring again empties its pending aborts, so the reused sequence number 0 decodes normally.
-     - each abort outcome, full table
+     - ``c_abort_killed``, ``c_abort_pending``, ``c_abort_pending_again``, ``c_abort_refused_table_full``, ``c_abort_refused_unposted``, ``c_kill_fill``, ``c_kill_decode``
      - R5, R1 (abort)
    * - ``tb_abort_race``
      - 32
      - 24 aborts swept in 8-cycle steps across a job's completion write. Killed or pending aborts must give status aborted, refused ones a model result, and no job gets two records.
-     - killed and refused in one sweep
+     - ``c_abort_killed``, ``c_abort_refused_committed``
      - R5 (abort at the commit point)
    * - ``tb_desc_error``
      - 32
      - Each descriptor error of the validation list (opcode, TBS 0, 28 and over 152 blocks, QM, MAX_ITER 0, G 0 and not a multiple of QM times layers, E of 2^20, LBRM with TBS_LBRM 0, Zc above ``LANES``), the check order (opcode before unsupported before field checks), unsupported encode and HARQ, and every case and encode vector that asks for a missing feature. None of these jobs touches its buffers, and a valid job after them decodes.
-     - every validation rule
+     - ``c_rule_*`` but ``c_rule_unsupported`` and ``c_rule_e_range``
      - unsupported features, descriptor errors
    * - ``tb_cpl_full``
      - 32
      - A completion ring of 4 holds 3 records while CPL_CONS is held back, CPL_PROD stays for 5,000 cycles, then each CONS step releases exactly one record. With CPL_CTRL.ENABLE clear no record is written until it is set again.
-     - full completion ring
+     - ``c_cpl_ring_full``
      - completion ring full and resumed
    * - ``tb_irq``
      - 32
      - Count trigger at 3 (no ``irq`` after 2, ``irq`` within 8 cycles of the third record's response), IRQ_ENABLE masking, W1C clearing IRQ_PENDING, the count trigger firing when COAL_COUNT is lowered to IRQ_PENDING, timer trigger of 400 cycles alone (``irq`` 400 to 416 cycles after the oldest record's response, also with a second completion inside the window), and the count trigger with a long timer.
-     - count, timer, both
+     - ``c_irq_count``, ``c_irq_timer``, ``c_irq_count_before_timer``
      - interrupt coalescing
    * - ``tb_quiesce_reset``
      - 32
      - QUIESCE under traffic: STATUS.IDLE and QUIESCED with no burst open at the memory, no fetch or burst for 3,000 cycles, every fetched job completed and no unfetched one. Clearing QUIESCE resumes. A second quiesce is followed by reset, reset values, and a new job.
-     - quiesce with jobs in slots
+     - ``c_quiesce_busy``
      - R3 (quiesce then reset)
    * - ``tb_reset_traffic``
      - 32
      - Reset while reads are open, and again in the middle of a write burst, with the memory model ports reset too. A read and a write in the first cycle after reset, reset values, no burst for 500 cycles, then new jobs complete.
-     - reset inside a write burst
+     - ``c_reset_in_write`` (data)
      - R3 (reset in mid-traffic)
    * - ``tb_rand_init``
      - 32
      - Random initial state of every flop (``+verilator+rand+reset+2``), reset, reset values and two jobs.
-     - random initial state
+     -
      - control state reset
    * - ``tb_cases``
      - 32
@@ -267,52 +268,52 @@ Tests
    * - ``tb_corner_zc_min``
      - 32
      - Jobs with Zc 2.
-     -
+     - ``c_zc_min``
      - smallest lifting size
    * - ``tb_corner_filler``
      - 32
      - Jobs with at least four columns of filler bits, among them BG2 with A of 104 and 168.
-     -
+     - ``c_filler_four_columns``
      - maximum filler, R9
    * - ``tb_corner_rv_mid``
      - 32
      - Jobs with RV 1, 2 or 3.
-     -
+     - ``c_decode_rv1`` to ``c_decode_rv3``, ``c_k0_*``
      - redundancy version starting mid-buffer
    * - ``tb_corner_saturated``
      - 32
      - Jobs whose LLRs are all 127, -127 or -128.
-     -
+     - ``c_llr_beat_saturated``
      - all-saturated LLRs
    * - ``tb_corner_first_sweep``
      - 32
      - Early-termination jobs that stop after the first sweep.
-     -
+     - ``c_stop_first_sweep``
      - termination in the first sweep
    * - ``tb_corner_early_term``
      - 32
      - Early-termination jobs that stop later, including stops before a shorter layer.
-     -
+     - ``c_stop_later_sweep``
      - R7, R10
    * - ``tb_corner_lbrm``
      - 32
      - Limited-buffer jobs on every RV.
-     -
+     - ``c_decode_lbrm``
      - limited buffer
    * - ``tb_corner_repetition``
      - 32
      - Jobs whose E exceeds the non-filler circular buffer, including +31 and -31 on alternate streams, each placed at LLR buffer alignments 0, 1, 33 and 63.
-     -
+     - ``c_repetition``
      - repetition, R4
    * - ``tb_corner_csi``
      - 32
      - CSI-mode jobs.
-     -
+     - ``c_decode_csi``
      - CSI, R11 (CSI decode)
    * - ``tb_corner_retry``
      - 32
      - Retry jobs, with and without offset overrides.
-     -
+     - ``c_decode_retry``, ``c_retry``
      - retry with the second offset
    * - ``tb_large``
      - 384
@@ -322,12 +323,12 @@ Tests
    * - ``tb_multiblock``
      - 384
      - Every job of ``multiblock.vec`` (C of 2 to 4 on both base graphs).
-     -
+     - ``c_multi_block``, ``c_cores_both_decoding``
      - blocks on two cores in order
    * - ``tb_kill_multiblock``
      - 384
      - A read error inside block 1 of a multi-block job, a payload write error, and an abort while a multi-block job decodes, each with every multi-block job queued behind it.
-     -
+     - ``c_kill_token``, ``c_kill_concat``
      - R1 (multi-block)
    * - ``tb_throughput``
      - 384
@@ -337,7 +338,7 @@ Tests
    * - ``tb_cores_order``
      - 384
      - Every multi-block job of ``multiblock.vec`` and ``random.vec`` on the queue each names, with 80% ready and up to 24 cycles of latency on the data master. At least one block must finish before the block ahead of it in its job.
-     -
+     - ``c_cores_out_of_order``
      - blocks finishing out of order on two cores
    * - ``tb_cores_retry``
      - 384
@@ -347,7 +348,7 @@ Tests
    * - ``tb_cores_kill``
      - 384
      - The multi-block job with the most blocks and retry set, queued behind two throughput blocks and ahead of the other multi-block jobs: an abort once its blocks hold all four banks, an LLR read error in its last block, and an abort while both cores decode it. Every later job must complete against the model.
-     -
+     - ``c_kill_loaded``
      - kill with blocks in every bank and on both cores
    * - ``tb_cores_reset``
      - 384
@@ -382,47 +383,47 @@ Tests
    * - ``tb_harq_combine``
      - full 32
      - Processes 1 and 2 in two rings with a decode job, random ready and latency on both masters, then the pairs again on process 101 in one ring and on process 65,535 from two rings.
-     - first transmission fails, combination passes
+     - ``c_harq_combine``, ``c_combining``
      - HARQ combining, RV 0 then RV 2
    * - ``tb_harq_rv_mid``
      - full 32
      - First transmissions with RV 2 and RV 3, then again over soft buffers that hold the other job's values. No HARQ read burst at all.
-     - RV starting mid-buffer on an empty soft buffer
+     - ``c_harq_first_rv_mid``, ``c_first_transmission``
      - first transmission skips the read
    * - ``tb_harq_corners``
      - full 32
      - Pairs on processes 5 to 8: saturated LLRs with about six copies per position combined into saturation, limited buffer (RV 0 then 3), maximum filler (filler stored as +127), Zc 2. Then HARQ_STRIDE below C S gives a descriptor error and no HARQ burst.
-     - all-saturated LLRs, maximum filler, smallest lifting size
+     - ``c_combine_saturated``, ``c_rule_harq_stride``
      - HARQ corner cases
    * - ``tb_harq_lock``
      - full 32
      - With HARQ write responses 3,000 to 4,000 cycles late, a first transmission and its combining job in one ring, and again in two rings, each with a job on another process in a third ring. The combining job's first read must come after the response of every earlier write to the process, and after every line of its blocks was written, and the other job's first HARQ write must come before that read.
-     - held process, other process passes
+     - ``c_harq_held_other_passes``
      - HARQ ownership, ordering of two jobs on one process
    * - ``tb_harq_abort``
      - full 32
      - Abort of a first transmission on process 20 while its write-back is open, with a combining job queued behind it (HARQ invalid, no data moved, HARQ_INVALID set on the aborted job). A first transmission clears the entry and a combination decodes. Abort on process 21 while the LLRs are read and before any HARQ write, a combining job completing HARQ invalid, HARQ_INV_CLEAR, and a combination over a soft buffer loaded by the testbench.
-     - abort in write-back, abort before the first HARQ write
+     - ``c_kill_writeback``, ``c_kill_pass``, ``c_kill_harq_job``
      - R2, R12, abort while HARQ write-back is in flight
    * - ``tb_harq_inv_full``
      - full 32
      - Nine first transmissions killed by LLR read errors on processes 30 to 38. After eight the table is full, the ninth completion waits with GLOBAL_ERROR bit 1, IRQ_STATUS.HARQ_INV_FULL and ``irq`` set, and is written after one HARQ_INV_CLEAR. Both bits clear by W1C, and a clear of an absent process changes nothing.
-     - full invalid-process table
+     - ``c_harq_invalid_full``
      - R12 (read error before any HARQ write), table full
    * - ``tb_harq_bus_error``
      - full 32
      - SLVERR on the first HARQ write of a first transmission and DECERR on the HARQ read of a combining job, each beside a HARQ job on another process and a decode job. The failing job completes with bus error, C blocks and HARQ_INVALID, its process enters the table, and the others match the model.
-     - error on HARQ IDs 0 and 1
+     - ``g_id[0].g_read.c_error`` and ``g_id[1].g_write.c_error`` (HARQ)
      - an error fails only its own job
    * - ``tb_harq_reset``
      - full 32
      - Reset while a HARQ write burst is half done, with the memory model ports reset too, reset values and an access in the first cycle after reset, no burst for 500 cycles, then HARQ jobs on the same processes match the model.
-     - reset inside a HARQ write burst
+     - ``c_reset_in_write`` (HARQ)
      - R3 on the HARQ master
    * - ``tb_harq_multiblock``
      - full 384
      - Process 40 (three blocks, RV 0 then RV 2) and its first transmission again on process 41, random ready and latency on both masters.
-     - several blocks in one soft buffer
+     - ``c_later_block``
      - block offsets r S
    * - ``tb_harq_pending_abort``
      - full 32
@@ -457,32 +458,32 @@ Tests
    * - ``tb_encode_cases``
      - full 32
      - Every job of ``encode.vec``, ``encode_cases.vec`` and ``random_lanes32_encode.vec`` (every RV with maximum filler, every Qm with G not a multiple of 8, three layers, limited buffer on every RV, Zc 2), input and output at byte offsets 0, 1, 17, 33, 62 and 63, compared bit for bit. Blocks above ``LANES`` end with a descriptor error.
-     - G not a multiple of 8, unaligned start and end
+     - ``c_encode_rv*``, ``c_encode_qm*``, ``c_encode_lbrm``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
      - encoder and rate matcher
    * - ``tb_encode_mixed``
      - full 32
      - The encode cases and the usable decode cases shuffled, every other job on ring 0 and the rest over random rings, ready at 60 percent and latency up to 48 on both masters.
-     - encode and decode in one ring
+     - ``c_ring_mixed_ops``
      - mixed traffic
    * - ``tb_encode_loop``
      - full 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.
-     - encoder output decoded
+     -
      - end-to-end consistency
    * - ``tb_encode_abort``
      - full 32
      - SLVERR on a payload read (ID 3), DECERR on a coded write (ID 5), an abort while the payload is read and one while coded bits are written, each with encode and decode jobs behind it that must match the model.
-     - error on IDs 3 and 5
+     - ``g_id[3].g_read.c_error``, ``g_id[5].g_write.c_error`` (data), ``c_kill_payload_read``, ``c_kill_coded_write``
      - an error fails only its own job, abort of an encode
    * - ``tb_encode_reset``
      - full 32
      - Reset while a coded write is open, reset values, no burst for 500 cycles, then encode jobs match the model.
-     - reset during an encode
+     - ``g_coded.c_reset_in_coded_write``
      - R3 on the encode path
    * - ``tb_encode_large``
      - full 384
      - Every job of ``encode_large.vec`` (A of 3,824 with CRC16 and 3,840 with CRC24A, several blocks on both base graphs), ``encode.vec``, ``multiblock_encode.vec`` and ``random_encode.vec``.
-     -
+     - ``c_encode_multi_block``, ``c_block_crc``
      - large lifting sizes
    * - ``tb_encode_throughput``
      - full 384
@@ -494,6 +495,21 @@ Tests
      - Every job of ``encode.vec`` and ``encode_cases.vec`` completes unsupported and every data write burst has ID 7.
      -
      - encoder left out of the build
+   * - ``tb_cover_regs``
+     - full 32
+     - CONTROL, ARB_MODE, IRQ_ENABLE, CPL_CTRL and the CTRL register of every ring are written with every strobe, then with the byte 0 strobe low (the field must keep its value), with only the byte 0 strobe (the field must change) and with no strobe (nothing changes).
+     - ``c_write_without_byte0``
+     - byte strobes of byte 0 fields
+   * - ``tb_cover_encode``
+     - full 32
+     - Each job of ``cover.vec`` (BG1 encodes of A = 504 and 512, 63 and 64 payload bytes in the last beat, whose 16-bit TB CRC needs another beat) six times at the encode alignments, compared bit for bit.
+     - ``c_tb_crc_spill``
+     - TB CRC past the last payload beat
+   * - ``tb_cover_desc``
+     - full 32
+     - A descriptor with G = 2^21, Qm 8 and two layers, whose symbol count per block is below 2^20 but whose E_r is 2^21, must complete with a descriptor error and no data moved, and a valid job after it must match the model.
+     - ``c_rule_e_range``
+     - E_r range after the symbol count passes
 
 Coverage of findings
 --------------------
@@ -546,10 +562,9 @@ builds made with ``COVERAGE=1``, which adds ``--coverage-line`` and
 ``--coverage-user`` to the testbench build and gives every run its own data
 file. These builds and runs are placed in ``$(BUILD)/coverage`` and never
 replace the normal test builds. Every 32-lane test of both configurations is
-run, and of the 384-lane tests only ``tb_large`` and ``tb_multiblock``
-(``COV_LARGE_TESTS``) on the decode-only build, because the 384-lane builds
-are the slowest step of the target. The 384-lane tests left out are named in
-the summary.
+run (``COV_SMALL_TESTS``), and the 384-lane tests named in
+``COV_LARGE_TESTS`` on the shipped default build. The 384-lane tests left
+out are named in the summary.
 
 The data files of the tests that pass are merged with ``verilator_coverage
 --write``. A test on the known failing list that fails is not merged. Each
@@ -564,11 +579,13 @@ source lines:
 - a module built with more than one parameter set has its own points for
   each set, so a block counts as covered only in the sets that reached it.
 
-The target for both line and branch coverage is 90 percent of the RTL, and
-every ``cover property`` in the bound checkers and the testbench must be
-hit. A cover property is counted once per instance and is hit when any build
-reached it, because a build that leaves a unit out keeps the checker of its
-idle port.
+The target is 90 percent of lines and 90 percent of branches in each of
+the units ``fe``, ``dma``, ``seg``, ``rr``, ``harq``, ``core`` and ``enc``
+(``COV_UNITS``) and in the RTL as a whole. The remaining folders (``top``
+and ``lib``) are printed but not checked alone. Every
+cover point must be hit. A cover property or covergroup bin is counted once
+per instance and is hit when any build reached it, because a build that
+leaves a unit out keeps the checker of its idle port.
 
 .. list-table::
    :header-rows: 1
@@ -587,17 +604,172 @@ idle port.
        ``first_level`` of ``uln_qc_shifter`` (by line range)
      - called only to compute localparams, which Verilator evaluates during
        elaboration, so their blocks never count at run time
+   * - the arms of ``k0_numerator`` in ``uln_seg_calc``, ``poly_of`` in
+       ``uln_core_crc`` and ``segment_end`` in ``uln_rr_ctrl`` (arm points
+       only)
+     - each arm is a bare ``return``, and Verilator 5.052 places the arm's
+       counter after the return, so the arm reads zero however often it
+       runs; the ``else`` arms and the conditional operators inside the
+       arms are still counted, and the ``k0_numerator`` arms are counted by
+       the ``c_k0_*`` cover points instead
+
+Verilator gives the functions of a package (``uln_pkg``, such as the
+saturating adders) no points, so they are not measured at all.
 
 The exclusions are read from ``dv/coverage/exclude.txt``, where each pattern
-carries its reason. A point in a file that is neither under ``rtl/`` nor
-excluded stops the target, and so does a line range that no longer holds a
-point after an edit of its file.
+carries its reason. A pattern may be limited to a line range and to
+Verilator point kinds (``@case``, ``@if``). A point in a file that is
+neither under ``rtl/`` nor excluded stops the target, and so does a line
+range that no longer holds a point after an edit of its file.
 
-The target prints a table of units and a verdict line for each figure, and
-writes them to ``$(BUILD)/coverage/summary.txt``. Every uncovered point is
-listed in ``missed_blocks.txt`` with its source line, and annotated sources
-are written to ``annotated/`` in the same folder. A figure below its target
-does not fail the target. It fails when a figure cannot be produced: a test
-that fails and is not a known failure, a passing test without a data file, a
+The target prints a table of units with a verdict for each, the cover
+points with their counts, and a verdict line, and writes them to
+``$(BUILD)/coverage/summary.txt``. Every uncovered point is listed in
+``missed_blocks.txt`` with its source line, and annotated sources are
+written to ``annotated/`` in the same folder. The target fails when a
+checked unit or the total is below 90 percent in lines or branches, when a
+cover point is missed, and when a figure cannot be produced: a test that
+fails and is not a known failure, a passing test without a data file, a
 unit without points, or a line of the data or of the report that cannot be
 read.
+
+Cover points
+------------
+
+Cover points are ``cover property`` statements in bound modules of their
+own (``rtl/chk/uln_*_cover.sv``, bound by ``rtl/chk/uln_cover_bind.sv``)
+and in the testbench (``dv/tb/uln_tb_cover.sv`` on both masters,
+``uln_tb_axil_chk`` and ``uln_tb_axi_chk``). Points in a generate loop are
+written out one by one, because Verilator merges the points of a generate
+loop into one (its hierarchy reads ``g_rv[*]``), which would count every
+RV as hit once any RV is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module, bound in
+     - Points
+     - Event
+   * - ``uln_fe_cover``, ``uln_job_fe``
+     - ``c_decode_rv0`` to ``c_decode_rv3``, ``c_encode_rv0`` to
+       ``c_encode_rv3``, ``c_decode_qm1`` to ``c_decode_qm8``,
+       ``c_encode_qm1`` to ``c_encode_qm8``
+     - a decode and an encode job dispatched with each RV and each Qm (1, 2,
+       4, 6, 8)
+   * -
+     - ``c_decode_lbrm``, ``c_encode_lbrm``, ``c_decode_retry``,
+       ``c_decode_csi``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
+     - limited buffer, retry and CSI jobs, encodes with G not a multiple of
+       8 and an output buffer off a 64-byte boundary
+   * -
+     - ``c_harq_first_rv_mid``, ``c_harq_combine``
+     - a HARQ first transmission with RV 1 to 3 (mid-buffer start on an
+       empty soft buffer), a combining job
+   * -
+     - ``c_ring_mixed_ops``, ``c_ring_wrap``
+     - an encode after a decode in one ring or the other way round, a
+       consumer index wrapping to 0
+   * -
+     - ``c_kill_before_dispatch``, ``c_kill_harq_job``
+     - a kill of a fetched job before dispatch, of a dispatched HARQ job
+   * -
+     - ``c_harq_held_other_passes``, ``c_harq_invalid_full``
+     - a dispatch while a HARQ job waits for its process, the
+       invalid-process table full with a completion held
+   * -
+     - ``c_abort_killed``, ``c_abort_pending``, ``c_abort_pending_again``,
+       ``c_abort_refused_committed``, ``c_abort_refused_unposted``,
+       ``c_abort_refused_table_full``
+     - each abort outcome, an abort refused with all four pending entries
+       in use
+   * -
+     - ``c_arb_weight_zero``, ``c_arb_strict_over_weighted``
+     - a grant to a weighted queue of weight 0 against other weighted
+       requests, a strict grant with weighted requests waiting
+   * -
+     - ``c_cpl_ring_full``, ``c_irq_count``, ``c_irq_count_before_timer``,
+       ``c_irq_timer``, ``c_quiesce_busy``, ``c_write_without_byte0``
+     - a full completion ring, interrupt by count alone, by count with a
+       timer set, by timer alone, QUIESCE with busy slots, a register write
+       with the byte 0 strobe low
+   * - ``uln_seg_cover``, ``uln_seg_calc``
+     - ``c_set0_bg1`` to ``c_set7_bg2``
+     - a decode block of each lifting-size set on each base graph
+   * -
+     - ``c_zc_min``, ``c_filler_four_columns``, ``c_repetition``,
+       ``c_multi_block``, ``c_encode_multi_block``
+     - Zc 2, four or more columns of filler, E above the non-filler part of
+       the circular buffer, a second block of a decode and of an encode
+   * -
+     - ``c_k0_rv0_bg1`` to ``c_k0_rv3_bg2``
+     - the k0 numerator of each RV on each base graph
+   * -
+     - ``c_rule_opcode``, ``c_rule_unsupported``, ``c_rule_tbs``,
+       ``c_rule_fields``, ``c_rule_zc_lanes``, ``c_rule_ncb_filler``,
+       ``c_rule_harq_stride``, ``c_rule_g_multiple``, ``c_rule_e_symbols``,
+       ``c_rule_e_range``
+     - each descriptor check failing, in check order: opcode, unsupported
+       feature, TBS, fields, Zc above ``LANES``, Ncb inside the filler,
+       HARQ stride, G not a multiple of Qm times layers, E range per block,
+       E range of the larger blocks
+   * -
+     - ``c_kill_calc``, ``c_kill_emit``
+     - a kill during the calculation and while blocks are handed out
+   * - ``uln_seq_cover``, ``uln_dec_seq``
+     - ``c_cores_out_of_order``, ``c_cores_both_decoding``
+     - a later block of the job at the head of the order queue finished on
+       the other core first, both cores decoding
+   * -
+     - ``c_kill_token``, ``c_kill_loaded``, ``c_kill_concat``
+     - a kill of a block token, of a loaded bank before its start, of a
+       result on its way to the concatenator
+   * - ``uln_rr_cover``, ``uln_top``
+     - ``c_llr_beat_saturated``, ``c_kill_fill``
+     - an LLR beat of 64 saturated values (127, -127 or -128), a kill while
+       the input path fills a bank
+   * - ``uln_harq_cover``, ``uln_harq_pass``
+     - ``c_first_transmission``, ``c_combining``, ``c_later_block``,
+       ``c_combine_saturated``
+     - passes of first transmissions and of combinations, a pass of block 1
+       or later, a combined value saturated
+   * -
+     - ``c_kill_pass``, ``c_kill_writeback``
+     - a kill during a pass, a kill with write-back entries in flight
+   * - ``uln_core_cover``, ``uln_dec_core``
+     - ``c_stop_first_sweep``, ``c_stop_later_sweep``, ``c_retry``
+     - early termination in the first sweep and later, a retry attempt
+   * -
+     - ``c_kill_start``, ``c_kill_decode``, ``c_kill_unload``
+     - a kill at the start, during the decode and around the unload
+   * - ``uln_enc_cover``, ``uln_tb_segment``
+     - ``c_tb_crc_spill``, ``c_block_crc``, ``c_kill_payload_read``
+     - a TB CRC that does not fit the last payload beat, a CB CRC attached,
+       a kill while the payload is read
+   * - ``uln_enc_out_cover``, ``uln_enc_path``
+     - ``c_kill_coded_write``
+     - a kill while coded bits are written
+   * - ``uln_tb_cover``, data and HARQ masters
+     - ``g_order.c_r_interleaved``, ``g_order.c_r_out_of_order`` (data
+       master)
+     - read beats of two bursts interleaved, a read burst finishing ahead
+       of an older one of another ID
+   * -
+     - ``g_id[n].g_read.c_error``, ``g_id[n].g_write.c_error``
+     - an error response on every read and write ID of the master
+   * -
+     - ``c_reset_in_write``, ``g_coded.c_reset_in_coded_write``
+     - reset between the first and last beat of a write burst, of a coded
+       write (ID 5)
+   * - ``uln_tb_axil_chk``, ``uln_tb_axi_chk``
+     - unnamed
+     - a write and a read of one register together; W data ahead of its
+       address, 8 reads and 4 writes open
+
+These items of the tests above have no cover property and are checked by
+the tests' own assertions only: the first completion after reset
+(``tb_decode_one``), the random initial state (``tb_rand_init``), a first
+transmission that fails followed by a combination that passes (a property
+of the HARQ vectors, compared with the model in ``tb_harq_combine``), an
+abort before the first HARQ write (``tb_harq_abort``), the unaligned end of
+an encode's output buffer (``tb_encode_cases``) and the decode of encoder
+output (``tb_encode_loop``).
