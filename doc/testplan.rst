@@ -576,8 +576,16 @@ source lines:
   ``if`` and ``else if`` chain,
 - branch points are the two arms of a plain ``if`` (with or without
   ``else``) and of a conditional operator,
-- a module built with more than one parameter set has its own points for
-  each set, so a block counts as covered only in the sets that reached it.
+- a module built with more than one parameter set, or in both the default
+  and the bare build, has its own points for each set.
+
+The report folds the points of one source position (file, line, column,
+kind and arm) into one, which counts as covered when any build, parameter
+set or instance reached it. The bare build, the two data masters and the
+32-lane and 384-lane builds each elaborate their own copy of the same
+source, and the bare build's tests only post jobs that complete
+unsupported, so without the fold its idle copies would count against
+source that the default build runs.
 
 The target is 90 percent of lines and 90 percent of branches in each of
 the units ``fe``, ``dma``, ``seg``, ``rr``, ``harq``, ``core`` and ``enc``

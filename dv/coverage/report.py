@@ -180,6 +180,21 @@ def main():
             raise CoverageError(f"{filename} is neither RTL nor excluded")
         design.setdefault(unit, []).append((fields, count, text))
 
+    # one point per source position: a line or branch counts as reached when any build, parameter
+    # set or instance reaches it, because the bare build and the two data masters elaborate their own
+    # copies of the same source
+    for unit, entries in design.items():
+        merged = {}
+        for fields, count, text in entries:
+            key = (fields["f"], fields["l"], fields.get("n", ""), fields["t"], fields.get("o", ""))
+            if key in merged:
+                first = merged[key]
+                merged[key] = (first[0], first[1] + count, first[2])
+            else:
+                merged[key] = (fields, count, text)
+        design[unit] = [(fields, count, re.sub(r" \d+$", f" {count}", text))
+                        for fields, count, text in merged.values()]
+
     header = Path(args.merged).read_text().splitlines()[0]
 
     def write_dat(name, entries):
