@@ -12,3 +12,4 @@ rtl/lib/uln_ram_1rw.sv
 rtl/lib/uln_fifo.sv
 rtl/lib/uln_skid.sv
 rtl/lib/uln_divider.sv
+rtl/lib/uln_group_writer.sv

@@ -295,59 +295,15 @@ module uln_enc_path
   );
 
   // coded-bit writer, one request per group once the whole group is queued
-  typedef enum logic [1:0] {
-    OUT_IDLE,
-    OUT_REQ,
-    OUT_DATA,
-    OUT_DROP
-  } out_state_e;
-
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    uln_job_result_t   result;
-    logic [MARK_W-1:0] mark;
-  } job_mark_t;
-
-  function automatic logic mark_reached(input logic [MARK_W-1:0] count,
-                                        input logic [MARK_W-1:0] mark);
-    logic [MARK_W-1:0] ahead;
-    ahead = count - mark;
-    return !ahead[MARK_W-1];
-  endfunction
-
-  out_state_e out_state;
   logic [CODED_BYTES_W-1:0] job_offset;
   logic job_dropped;
-  logic [MARK_W-1:0] out_issued;
-  logic [MARK_W-1:0] out_done;
-  logic [AXI_ADDR_W-1:0] out_addr;
-  logic [GROUP_LEN_W-1:0] out_len;
-  logic [SLOT_W-1:0] out_slot;
-  logic head_end;
-  logic head_start;
-  logic head_drop;
+  logic group_start;
+  logic beat_drop;
   logic mark_push;
-  logic mark_room;
   uln_job_result_t result;
 
-  assign head_end = (out_state == OUT_IDLE) && beat_valid && beat.job_end;
-  assign head_start = (out_state == OUT_IDLE) && beat_valid && !beat.job_end && beat.group_first &&
-      group_valid;
-  assign head_drop = head_start && drop[beat.slot];
-  assign mark_push = head_end && mark_room;
-  assign group_ready = head_start;
-
-  assign coded_wr.req_valid = (out_state == OUT_REQ);
-  assign coded_wr.req_addr = out_addr;
-  assign coded_wr.req_len = DMA_LEN_W'(out_len);
-  assign coded_wr.req_slot = out_slot;
-  assign coded_wr.dat_valid = (out_state == OUT_DATA) && beat_valid;
-  assign coded_wr.dat_data = beat.data;
-  assign coded_wr.dat_count = beat.bytes;
-  assign coded_wr.dat_last = beat.group_last;
-
-  assign beat_ready = mark_push || (out_state == OUT_DROP) || (coded_wr.dat_valid &&
-      coded_wr.dat_ready);
+  // a group leaves the length queue with its last beat, sent or dropped
+  assign group_ready = beat_ready && !beat.job_end && beat.group_last;
 
   always_comb begin
     result = '0;
@@ -365,103 +321,56 @@ module uln_enc_path
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_state <= OUT_IDLE;
-      out_issued <= '0;
-      out_done <= '0;
-      job_offset <= '0;
+      job_offset  <= '0;
+      job_dropped <= 1'b0;
+    end else if (mark_push) begin
+      job_offset  <= '0;
       job_dropped <= 1'b0;
     end else begin
-      if (coded_wr.done_valid) begin
-        out_done <= out_done + 1'b1;
-      end
-      if (head_start) begin
+      if (group_start) begin
         job_offset <= job_offset + CODED_BYTES_W'(group_len);
       end
-      if (head_drop) begin
+      if (beat_drop) begin
         job_dropped <= 1'b1;
       end
-      if (mark_push) begin
-        job_offset  <= '0;
-        job_dropped <= 1'b0;
-      end
-      unique case (out_state)
-        OUT_IDLE: begin
-          if (head_start) begin
-            out_state <= head_drop ? OUT_DROP : OUT_REQ;
-          end
-        end
-        OUT_REQ: begin
-          if (coded_wr.req_ready) begin
-            out_issued <= out_issued + 1'b1;
-            out_state  <= OUT_DATA;
-          end
-        end
-        OUT_DATA: begin
-          if (coded_wr.dat_valid && coded_wr.dat_ready && beat.group_last) begin
-            out_state <= OUT_IDLE;
-          end
-        end
-        OUT_DROP: if (beat_valid && beat.group_last) out_state <= OUT_IDLE;
-        default:  out_state <= OUT_IDLE;
-      endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (head_start) begin
-      out_addr <= slot_job[beat.slot].desc.out_addr[AXI_ADDR_W-1:0] + AXI_ADDR_W'(job_offset);
-      out_len  <= group_len;
-      out_slot <= beat.slot;
-    end
-  end
-
-  // job results wait for the done pulse of every write the job issued
-  logic job_mark_valid;
-  logic finish;
-  logic done_valid;
-  job_mark_t job_mark_head;
-
-  uln_fifo #(
-      .WIDTH($bits(job_mark_t)),
-      .DEPTH(2)
-  ) u_marks (
+  uln_group_writer #(
+      .MARK_W(MARK_W)
+  ) u_writer (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(mark_push),
-      .push_ready(mark_room),
-      .push_data({beat.slot, result, out_issued}),
-      .pop_valid(job_mark_valid),
-      .pop_ready(finish),
-      .pop_data(job_mark_head),
-      .count()
+      .head_valid(beat_valid),
+      .head_job_end(beat.job_end),
+      .head_first(beat.group_first),
+      .head_last(beat.group_last),
+      .head_slot(beat.slot),
+      .head_data(beat.data),
+      .head_bytes(beat.bytes),
+      .head_pop(beat_ready),
+      .group_queued(group_valid),
+      .group_offset(AXI_ADDR_W'(job_offset)),
+      .group_len(DMA_LEN_W'(group_len)),
+      .end_ready(1'b1),
+      .end_result(result),
+      .group_start(group_start),
+      .beat_drop(beat_drop),
+      .end_take(mark_push),
+      .slot_job(slot_job),
+      .drop(drop),
+      .finish_ready(1'b1),
+      .finish(),
+      .issued(),
+      .retired(),
+      .out_wr(coded_wr),
+      .done(done)
   );
-
-  assign finish = job_mark_valid && (!done_valid || done.ready) && mark_reached(
-      out_done, job_mark_head.mark
-  );
-  assign done.valid = done_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid <= 1'b0;
-    end else if (finish) begin
-      done_valid <= 1'b1;
-    end else if (done.ready) begin
-      done_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish) begin
-      done.slot   <= job_mark_head.slot;
-      done.result <= job_mark_head.result;
-    end
-  end
 
   // error responses reach the front end through the data mover
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{blk.llr_offset, blk.csi_offset, coded_wr.done_error};
+  assign unused_inputs = ^{blk.llr_offset, blk.csi_offset};
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_on PINCONNECTEMPTY */

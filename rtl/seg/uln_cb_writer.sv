@@ -32,12 +32,6 @@ module uln_cb_writer
   localparam int unsigned CRC_DEPTH = BEAT_DEPTH + 2;
   localparam int unsigned GROUPS_W = $clog2(BEAT_DEPTH + 1);
 
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    uln_job_result_t   result;
-    logic [MARK_W-1:0] mark;
-  } job_mark_t;
-
   // a mark is reached once the done count has caught up with it, counters wrap
   function automatic logic mark_reached(input logic [MARK_W-1:0] count,
                                         input logic [MARK_W-1:0] mark);
@@ -147,87 +141,49 @@ module uln_cb_writer
   end
 
   // payload writer
-  typedef enum logic [1:0] {
-    PAY_IDLE,
-    PAY_REQ,
-    PAY_DATA
-  } pay_state_e;
-
-  pay_state_e pay_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // write counts that only the bound checker reads
   logic [MARK_W-1:0] out_issued;
   logic [MARK_W-1:0] out_done;
-  logic pay_req_valid;
-  logic [AXI_ADDR_W-1:0] pay_addr;
-  logic [DMA_LEN_W-1:0] pay_len;
-  logic [SLOT_W-1:0] pay_slot;
-  logic pay_head_end;
-  logic pay_head_drop;
-  logic pay_head_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic job_mark_push;
-  logic job_mark_room;
+  logic finish;
+  logic rep_mark_valid;
+  logic [MARK_W-1:0] rep_mark_head;
+  logic [MARK_W-1:0] rep_done;
 
-  assign pay_head_end = (pay_state == PAY_IDLE) && beat_valid && beat_head.job_end &&
-      (!head_summary.crc_sent || crc_valid);
-  assign pay_head_drop = (pay_state == PAY_IDLE) && beat_valid && !beat_head.job_end &&
-      kill[beat_head.slot];
-  assign pay_head_start = (pay_state == PAY_IDLE) && beat_valid && !beat_head.job_end &&
-      !kill[beat_head.slot] && beat_head.group_first && (groups_ready != '0);
-  assign job_mark_push = pay_head_end && job_mark_room;
   assign crc_pop = job_mark_push && head_summary.crc_sent;
 
-  assign out_wr.req_valid = pay_req_valid;
-  assign out_wr.req_addr = pay_addr;
-  assign out_wr.req_len = pay_len;
-  assign out_wr.req_slot = pay_slot;
-  assign out_wr.dat_valid = (pay_state == PAY_DATA) && beat_valid;
-  assign out_wr.dat_data = beat_head.data;
-  assign out_wr.dat_count = beat_head.bytes;
-  assign out_wr.dat_last = beat_head.group_last;
-
-  assign beat_pop = job_mark_push || pay_head_drop || (out_wr.dat_valid && out_wr.dat_ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pay_state <= PAY_IDLE;
-      pay_req_valid <= 1'b0;
-      out_issued <= '0;
-      out_done <= '0;
-    end else begin
-      if (out_wr.done_valid) begin
-        out_done <= out_done + 1'b1;
-      end
-      unique case (pay_state)
-        PAY_IDLE: begin
-          if (pay_head_start) begin
-            pay_req_valid <= 1'b1;
-            pay_state <= PAY_REQ;
-          end
-        end
-        PAY_REQ: begin
-          if (out_wr.req_ready) begin
-            pay_req_valid <= 1'b0;
-            out_issued <= out_issued + 1'b1;
-            pay_state <= PAY_DATA;
-          end
-        end
-        PAY_DATA: begin
-          if (out_wr.dat_valid && out_wr.dat_ready && beat_head.group_last) begin
-            pay_state <= PAY_IDLE;
-          end
-        end
-        default: pay_state <= PAY_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pay_head_start) begin
-      pay_addr <= slot_job[beat_head.slot].desc.out_addr[AXI_ADDR_W-1:0] +
-          AXI_ADDR_W'(beat_head.group_offset);
-      pay_len <= DMA_LEN_W'(beat_head.group_len);
-      pay_slot <= beat_head.slot;
-    end
-  end
+  uln_group_writer #(
+      .MARK_W(MARK_W)
+  ) u_payload (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_valid(beat_valid),
+      .head_job_end(beat_head.job_end),
+      .head_first(beat_head.group_first),
+      .head_last(beat_head.group_last),
+      .head_slot(beat_head.slot),
+      .head_data(beat_head.data),
+      .head_bytes(beat_head.bytes),
+      .head_pop(beat_pop),
+      .group_queued(groups_ready != '0),
+      .group_offset(AXI_ADDR_W'(beat_head.group_offset)),
+      .group_len(DMA_LEN_W'(beat_head.group_len)),
+      .end_ready(!head_summary.crc_sent || crc_valid),
+      .end_result(result),
+      .group_start(),
+      .beat_drop(),
+      .end_take(job_mark_push),
+      .slot_job(slot_job),
+      .drop(kill),
+      .finish_ready(rep_mark_valid && mark_reached(rep_done, rep_mark_head)),
+      .finish(finish),
+      .issued(out_issued),
+      .retired(out_done),
+      .out_wr(out_wr),
+      .done(done)
+  );
 
   // report writer
   typedef enum logic [1:0] {
@@ -238,7 +194,6 @@ module uln_cb_writer
 
   rep_state_e rep_state;
   logic [MARK_W-1:0] rep_issued;
-  logic [MARK_W-1:0] rep_done;
   logic [AXI_ADDR_W-1:0] rep_addr;
   logic [SLOT_W-1:0] rep_slot;
   uln_report_t rep_word;
@@ -295,29 +250,7 @@ module uln_cb_writer
     end
   end
 
-  // job results wait for the done pulse of every write the job issued
-  logic job_mark_valid;
-  logic rep_mark_valid;
-  job_mark_t job_mark_head;
-  logic [MARK_W-1:0] rep_mark_head;
-  logic finish;
-  logic done_valid;
-
-  uln_fifo #(
-      .WIDTH($bits(job_mark_t)),
-      .DEPTH(2)
-  ) u_job_marks (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(job_mark_push),
-      .push_ready(job_mark_room),
-      .push_data({beat_head.slot, result, out_issued}),
-      .pop_valid(job_mark_valid),
-      .pop_ready(finish),
-      .pop_data(job_mark_head),
-      .count()
-  );
-
+  // job results also wait for the done pulse of every report write
   uln_fifo #(
       .WIDTH(MARK_W),
       .DEPTH(2)
@@ -333,35 +266,10 @@ module uln_cb_writer
       .count()
   );
 
-  assign finish = job_mark_valid && rep_mark_valid && (!done_valid || done.ready) && mark_reached(
-      out_done, job_mark_head.mark
-  ) && mark_reached(
-      rep_done, rep_mark_head
-  );
-
-  assign done.valid = done_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid <= 1'b0;
-    end else if (finish) begin
-      done_valid <= 1'b1;
-    end else if (done.ready) begin
-      done_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish) begin
-      done.slot   <= job_mark_head.slot;
-      done.result <= job_mark_head.result;
-    end
-  end
-
   // error responses reach the front end through the data mover, not through this unit
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_errors;
-  assign unused_errors = out_wr.done_error ^ report_wr.done_error;
+  assign unused_errors = report_wr.done_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_on PINCONNECTEMPTY */

@@ -260,7 +260,7 @@ module tb_encpath #(
       end
       if (u_dut.u_select.start_skip) skipped_blocks++;
       if (u_dut.u_segment.tok_take && u_dut.u_segment.tok_skip) skipped_tokens++;
-      if (u_dut.head_drop) dropped_groups++;
+      if (u_dut.beat_drop && u_dut.beat.group_first) dropped_groups++;
     end
   end
 
@@ -536,7 +536,7 @@ module tb_encpath #(
   // coded-bit beats per job
   always @(posedge clk) begin
     if (rst_n && wr[0].dat_valid && wr[0].dat_ready) begin
-      automatic int j = job_of_slot[u_dut.out_slot];
+      automatic int j = job_of_slot[wr[0].req_slot];
       if (beats_seen[j] == 0) first_beat[j] = cycle;
       last_beat[j] = cycle;
       beats_seen[j]++;
