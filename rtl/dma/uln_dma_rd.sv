@@ -7,7 +7,7 @@ module uln_dma_rd
     parameter logic [NUM-1:0] BUSY_MASK = '1,
     parameter logic [NUM-1:0] KILL_MASK = '1,
     parameter logic [NUM-1:0][31:0] BUF_BEATS = {NUM{32'd128}},
-    parameter int unsigned OUT_DEPTH = 6
+    parameter int unsigned OUT_DEPTH = 5
 ) (
     input logic clk,
     input logic rst_n,

@@ -4,7 +4,7 @@ module uln_dma_rd_client
 #(
     parameter int unsigned BUF_BEATS = 128,
     parameter int unsigned QUEUE_BURSTS = MAX_OUTSTANDING,
-    parameter int unsigned OUT_DEPTH = 6,
+    parameter int unsigned OUT_DEPTH = 5,
     parameter bit COUNT_BUSY = 1'b1
 ) (
     input logic clk,
