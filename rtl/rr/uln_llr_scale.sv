@@ -23,9 +23,13 @@ module uln_llr_scale
 );
 
   localparam int unsigned MAG_W = IN_LLR_W - 1;
-  localparam int unsigned PROD1_W = MAG_W + SCALE_W;
-  localparam int unsigned PROD2_W = PROD1_W + CSI_W;
+  localparam int unsigned FULL1_W = MAG_W + SCALE_W;
   localparam int unsigned ROUND_SHIFT = 14;
+  // Every gain is at least one, so a first product of 8,064 or more always clips to the largest
+  // magnitude. It is held at that value to keep the second multiplier 13 bits wide.
+  localparam int unsigned PROD1_CLIP = ((2 * CH_LLR_MAX + 1) << (ROUND_SHIFT - 1)) >> CSI_FRAC_W;
+  localparam int unsigned PROD1_W = $clog2(PROD1_CLIP + 1);
+  localparam int unsigned PROD2_W = PROD1_W + CSI_W;
   localparam int unsigned STAGES = 5;
   localparam int unsigned SHIFT_W = $clog2(RUN_LLRS);
   localparam int unsigned PHASE_W = 3;
@@ -213,7 +217,9 @@ module uln_llr_scale
     if (advance) begin
       s1_sign <= s0_sign;
       for (int i = 0; i < RUN_LLRS; i++) begin
-        s1_prod[i] <= PROD1_W'(s0_mag[i]) * PROD1_W'(s0_scale);
+        logic [FULL1_W-1:0] full;
+        full = FULL1_W'(s0_mag[i]) * FULL1_W'(s0_scale);
+        s1_prod[i] <= (full >= FULL1_W'(PROD1_CLIP)) ? PROD1_W'(PROD1_CLIP) : PROD1_W'(full);
         s1_gain[i] <= (s0_csi_en && s0_csi[i] > UNIT_GAIN) ? s0_csi[i] : UNIT_GAIN;
       end
     end
