@@ -98,7 +98,8 @@ def unit_cases():
 
 def perf_cases():
     big = params.segment(8000, 1)
-    return [Case(big, 1, 25344), Case(big, 2, 64000), Case(big, 8, 64000)]
+    full = params.segment(8424, 1)
+    return [Case(big, 1, 25344), Case(big, 2, 64000), Case(big, 8, 64000), Case(full, 2, 64000)]
 
 
 def write(path, cases, rng):
