@@ -36,7 +36,7 @@ module uln_dma_rotate
     end
   end
 
-  // six levels of byte muxes fit one cycle, so the rotation is not split
+  // whole rotation in one stage
   always_ff @(posedge clk) begin
     if (in_valid) begin
       out_data <= rotate_bytes(in_data, in_shift);
