@@ -153,8 +153,9 @@ Each master has one read engine and one write engine shared by its clients
 through round-robin arbiters. A request is cut at 4 KB boundaries and at 64
 beats into bursts with 64-byte aligned addresses. A read burst is issued only
 when the client's buffer has room for the whole burst, which is reserved at
-issue, so R is always accepted. Read data passes a two-stage byte rotator so
-the first requested byte leaves in lane 0. A write burst is issued only when
+issue, so R is always accepted. Read data passes a byte rotator of one
+stage so the first requested byte leaves in lane 0, and each read client
+queues up to five realigned beats for its client. A write burst is issued only when
 its data is in the client's buffer. At most 32 bursts per direction are
 outstanding on each master.
 
@@ -202,22 +203,40 @@ lost, and the first write of a column in a block starts from zero.
 .. list-table::
    :header-rows: 1
 
-   * - Case (Zc 384, no memory stalls)
+   * - Case (BG1, Zc 384, RV 0, no memory stalls)
+     - Filler bits
      - Cycles per block, back to back
      - Ideal at 64 LLRs per cycle
-   * - E = 25,344, Qm 1
+   * - A = 8,000, E = 25,344, Qm 1
+     - 424
      - 449
      - 396
-   * - E = 64,000, Qm 2
+   * - A = 8,000, E = 64,000, Qm 2
+     - 424
      - 1,153
      - 1,000
-   * - E = 64,000, Qm 8
+   * - A = 8,000, E = 64,000, Qm 8
+     - 424
      - 1,153
+     - 1,000
+   * - A = 8,424, E = 64,000, Qm 2
+     - 0
+     - 1,005
      - 1,000
 
 A run that crosses a column boundary, the filler start or Ncb costs one
 cycle more. These figures come from the input-path unit test
-(``make run-rr_unit``).
+(``make run-rr_unit``). A lone block of the last row takes 1,088 cycles
+from its command to the loaded report, and one of the second row 1,236.
+
+Filler bits set the difference. Without filler, every stream of an RV 0
+block stays aligned to 64 circular-buffer positions, because Zc 384 and Ncb
+are multiples of 64, so a run never splits. The 424 filler bits of
+A = 8,000 shift every later position by 40 within its 64, and from there
+each run that reaches a column boundary splits into two pieces. The
+top-level fill test uses A = 8,424, which has no filler, and measures the
+same 1,088 and 1,005 cycles as the unit test does for that block. The two
+benches therefore agree, and neither memory model is the cause.
 
 HARQ combiner
 -------------
@@ -320,14 +339,16 @@ which runs the combiner with the HARQ master, the data mover and the channel
 memories of two cores at ``LANES`` 384. The pass is counted from the input
 path's loaded report to the report to the sequencer. The input path is
 modelled there with a fill of 1,153 cycles, the figure that
-``make run-rr_unit`` measured at E = 64,000. Fill and pass in series take
+``make run-rr_unit`` measures at E = 64,000 for a block with 424 filler
+bits. Fill and pass in series take
 1,545 to 1,633 cycles, above the budget of half a block time (1,476 cycles)
 for filling a bank with its HARQ pass, so that budget is missed. Because
 each pass overlaps the next fill, blocks still finish 1,154 to 1,155 cycles
 apart when they arrive back to back.
 
 At the top level with a quiet memory (``make run-tb_fill_harq``), a BG1 Zc
-384 block at E_r = 64,000 is filled in 1,088 cycles and combined in 392, so
+384 block at E_r = 64,000 without filler is filled in 1,088 cycles and
+combined in 392, so
 it reaches its core 1,480 cycles after its fill command, 4 cycles over the
 budget. Blocks reach the cores 1,005 cycles apart with or without HARQ, and
 both cores keep 2.854 information bits per clock with every job a HARQ first
@@ -557,3 +578,115 @@ Cycle budget
 The generator's pipeline model assumes the leaf latencies as instantiated:
 channel read 2 cycles, shifter 2 stages, minimum search 2 and update 2
 cycles. Changing any of them requires regenerating the code table.
+
+Size of the top without its cores
+---------------------------------
+
+``make synth-top-rest`` synthesizes the default build at ``LANES`` 384 in
+the OpenROAD flow on ASAP7 with both decoder cores as black boxes. On the
+RTL before the changes described below it gave 985,933 cells and
+168,565 um2 (macros counted as one cell each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make synth-top-rest``, before the changes below)
+     - ASAP7 cells
+   * - input path (``rtl/rr``)
+     - 254,390
+   * - data master (``rtl/dma``, 95 RAM macros)
+     - 233,936
+   * - encode path (``rtl/enc``)
+     - 166,511
+   * - HARQ combiner (``rtl/harq``)
+     - 115,280
+   * - segmentation and concatenation
+     - 83,449
+   * - HARQ master
+     - 70,687
+   * - job front end
+     - 51,219
+   * - glue logic of the top
+     - 10,459
+
+Each of the four largest units was also synthesized alone to see where its
+cells are. The unit is read through ``read_slang`` with the top's file list
+and the macro models, the macros are kept as black boxes, and Yosys maps
+the unit to its generic gate library:
+
+.. code-block:: text
+
+   yosys -p "read_slang --allow-toplevel-iface-ports --keep-hierarchy -Irtl -Iinclude \
+       $(python3 scripts/flist.py rtl/uln_top.f) syn/models/*.sv --top <unit> -G LANES=384; \
+       hierarchy -top <unit>; blackbox fake*; synth -top <unit>; stat"
+
+The data master is read with the parameters of its instance in ``uln_top``
+instead of ``LANES``. These are generic Yosys gates (AND, MUX, flip-flop and
+the like), not ASAP7 cells, so they compare units and submodules with each
+other but not with the flow's figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Generic gates before
+     - After
+     - Largest parts before the changes
+   * - ``uln_input_path``
+     - 191,904
+     - 171,678
+     - scaler 95,095, accumulator 59,180, de-interleaver 27,410
+   * - ``uln_dma_master`` (data master)
+     - 110,607
+     - 101,722
+     - eight byte rotators 33,960, four read output queues 23,270, four read burst queues 10,502
+   * - ``uln_enc_path``
+     - 102,097
+     - 100,937
+     - segmenter 26,129, pack and its beat queue 17,364, shifter 11,686, step program 9,735, TB CRC 9,562
+   * - ``uln_harq_combine``
+     - 74,872
+     - 74,872
+     - per-column pass 70,487
+
+Input path. Half of the unit was the scaler's 128 multipliers, two per LLR
+lane at 64 lanes. The first product, LLR magnitude times the 12-bit scale,
+is now held at 8,064 when it is larger. Every gain is at least 1.0, so such
+a product always clips to 31 and the result is unchanged, and the gain
+multiplier shrinks from 19 by 8 to 13 by 8 bits. The scaler drops from
+95,095 to 74,823 gates. The accumulator is made of
+column-wide logic: 384 saturating adders, a four-way select of the old
+column between the bank and the two forwarded writes, and the write and
+forwarding registers of 3,072 bits each. The bank port writes whole
+columns, so that width stays. The de-interleaver holds two windows of 512
+LLRs in flops and gathers a stream from the 3,072-bit window through a
+shifter.
+
+Data master. Every client realigns its own data, so eight 512-bit byte
+rotators (four read, four write) made up a third of the unit. Each rotator
+had a register between its coarse and fine steps, and it is now one stage
+of six byte-mux levels, which is expected to fit the 450 MHz clock but has
+not been timed. With it the read credit loop is one cycle shorter, and each read
+client's output queue, 531 bits a beat in flops, holds five beats instead of
+six with the same one-beat slack. The rotators drop from 33,960 to 29,256
+gates and the output queues from 23,270 to 19,084. The beat buffers are RAM macros already.
+A further saving would realign read data once on the shared R channel
+before it is buffered, which needs a previous-beat register per client and
+a rework of the flush beat, and was not done.
+
+Encode path. No part dominates. The encoder's column buffers are RAM macros.
+The rest is the segmenter's two-beat window and chunk shifter, the packer and
+its six-beat queue in flops (kept under 4,096 bits), the one-bit-wide
+shifter for any lifting size, the step program's shift table read as logic,
+and separate TB CRC-24 and CRC-16 engines over half a beat per cycle. The
+coded-bit writer is now the group writer ``uln_group_writer`` that the
+concatenator's payload writer uses too.
+
+HARQ combiner. The pass is almost the whole unit. It holds three columns
+of 3,072 bits in flops (the gathered stored column and two write-back
+buffers), combines all 384 lanes of a column in one cycle with 384
+saturating adders and their filler and lane masks, and selects each
+write-back beat from 12 candidates. A column takes six bus beats at Zc 384,
+so combining 64 lanes per beat as the stored bytes arrive would need only
+64 adders. That change reorders the bank read ahead of the stored bytes and
+was not made.

@@ -139,10 +139,12 @@ wrapper `uln_core_top`, and does not exist yet.
 | The same on fast Rayleigh fading with ideal CSI | model 4.57 dB, py3gpp 5.01 dB | model within 0.3 dB | `make fer` |
 | Two transmissions of one redundancy version against one, Eb/N0 -2 to 3 dB | never worse at any point | never worse | `make harq-gain` |
 | Input path, Zc 384, E = 25,344, Qm 1 | 449 cycles per block | under half a block time | `make run-rr_unit` |
-| Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
+| Input path, Zc 384, E = 64,000, Qm 2 or 8, A = 8,000 (424 filler bits) | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
+| Input path, Zc 384, E = 64,000, Qm 2, A = 8,424 (no filler, the top-level fill test's block) | 1,005 cycles per block, a lone block 1,088 from command to loaded | under half a block time | `make run-rr_unit` |
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
-| Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
+| Synthesis, full top with both cores as black boxes, LANES 384, on the RTL before the unit size changes below (not rerun since) | 985,933 ASAP7 cells, 168,565 um2; input path 254,390, data master 233,936, encode path 166,511, HARQ combiner 115,280 cells | no negative slack at 450 MHz | `make synth-top-rest` |
+| Generic Yosys gates per unit alone at LANES 384, before and after the size changes (the command is in `doc/architecture.rst`; not ASAP7 cells, not the flow's count) | input path 191,904 to 171,678; data master 110,607 to 101,722; encode path 102,097 to 100,937; HARQ combiner 74,872, unchanged | none set | `yosys` with `read_slang` and `synth`, by hand |
 | Line and branch coverage of the RTL by 48 top-level tests (the 384-lane two-core, HARQ multi-block and encoder tests not included) | 92.3 percent of lines, 91.4 percent of branches; by unit, lines 86.4 (fe) to 98.5 (dma) percent, branches 86.6 (seg) to 95.3 (rr) percent; 13 of 13 cover properties hit | 90 percent | `make coverage` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make -f Makefile -f formal/formal.mk formal` |
@@ -162,7 +164,8 @@ or a weakness, with its reason.
   384-lane core has been synthesized: the full build was stopped after 13
   minutes of reading the design, and a 384-lane core exceeded a 6 GB memory
   cap in Yosys after 31 minutes. The best figures are the 192-lane core
-  (+47 ps) and the top without cores (+700 ps) above. A 384-lane core is
+  (+47 ps) and an earlier, smaller top without cores (+700 ps at 698,392
+  cells). The worst slack of the 985,933-cell run is not recorded here. A 384-lane core is
   estimated from those at 560,000 to 610,000 cells, which is not a
   measurement.
 - The 192-lane core's worst path runs from the termination unit's stop
@@ -181,9 +184,24 @@ or a weakness, with its reason.
   memory), 4 above half a block time (1,476), and 1,545 to 1,633 in the
   combiner's unit test with a slower memory model. The pass overlaps the next
   block's fill, so blocks still reach the cores 1,005 cycles apart and both
-  cores stay busy, but the latency of one block misses the figure. The top
-  level fills a bank faster (1,088 cycles) than the input path's unit test
-  measures (1,153), and the difference has not been explained.
+  cores stay busy, but the latency of one block misses the figure. The
+  combiner's unit test models the fill of a block with 424 filler bits
+  (1,153 cycles), which splits more runs than the filler-free block of the
+  top-level test (1,088 cycles); `doc/architecture.rst` gives the reason.
+- The top without its cores is larger than a 384-lane core is estimated
+  at. Per-unit Yosys counts put half of the input path in its scaler
+  multipliers and a third of the data master in its eight byte rotators;
+  the changes so far cut the four largest units by about 6 percent of their
+  generic gates (`doc/architecture.rst`), and `make synth-top-rest` has not
+  been rerun on them. Combining 64 lanes per beat in the HARQ pass and
+  realigning read data once on the shared R channel are not done.
+- The data master's byte rotator is now one stage of six mux levels, which
+  has not been timed at 450 MHz.
+- Mutant row M34 names `uln_enc_path.sv:445`, a reset line that moved into
+  `uln_group_writer` when the coded-bit and payload writers were shared.
+  `make mutants` reports the row as line gone until it is removed from
+  `dv/mutants/mutants.tsv`. The stored eqy proof of M23 no longer matches
+  the changed `uln_llr_scale`, so it runs again.
 - The HARQ pass reads and writes the 64-byte word at a column boundary twice
   when a column starts inside a beat. It costs nothing at Zc 384 but adds
   bus beats at other lifting sizes.
