@@ -584,8 +584,8 @@ Size of the top without its cores
 
 ``make synth-top-rest`` synthesizes the default build at ``LANES`` 384 in
 the OpenROAD flow on ASAP7 with both decoder cores as black boxes. On the
-RTL before the changes described below it gave 985,933 cells and
-168,565 um2 (macros counted as one cell each).
+RTL before the changes described below it gave 985,933 cells and 168,565 um2
+(macros counted as one cell each). It has not been rerun on the changed RTL.
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +611,8 @@ RTL before the changes described below it gave 985,933 cells and
 
 Each of the four largest units was also synthesized alone to see where its
 cells are. The unit is read through ``read_slang`` with the top's file list
-and the macro models, the macros are kept as black boxes, and Yosys maps
-the unit to its generic gate library:
+and the macro models, the macros are kept as black boxes, and Yosys maps the
+unit to its generic gate library:
 
 .. code-block:: text
 
@@ -654,39 +654,37 @@ lane at 64 lanes. The first product, LLR magnitude times the 12-bit scale,
 is now held at 8,064 when it is larger. Every gain is at least 1.0, so such
 a product always clips to 31 and the result is unchanged, and the gain
 multiplier shrinks from 19 by 8 to 13 by 8 bits. The scaler drops from
-95,095 to 74,823 gates. The accumulator is made of
-column-wide logic: 384 saturating adders, a four-way select of the old
-column between the bank and the two forwarded writes, and the write and
-forwarding registers of 3,072 bits each. The bank port writes whole
-columns, so that width stays. The de-interleaver holds two windows of 512
-LLRs in flops and gathers a stream from the 3,072-bit window through a
-shifter.
+95,095 to 74,823 gates. The accumulator is made of column-wide logic: 384
+saturating adders, a four-way select of the old column between the bank and
+the two forwarded writes, and the write and forwarding registers of 3,072
+bits each. The bank port writes whole columns, so that width stays. The
+de-interleaver holds two windows of 512 LLRs in flops and gathers a stream
+from the 3,072-bit window through a shifter.
 
 Data master. Every client realigns its own data, so eight 512-bit byte
 rotators (four read, four write) made up a third of the unit. Each rotator
-had a register between its coarse and fine steps, and it is now one stage
-of six byte-mux levels, which is expected to fit the 450 MHz clock but has
-not been timed. With it the read credit loop is one cycle shorter, and each read
+had a register between its coarse and fine steps, and it is now one stage of
+six byte-mux levels, which is expected to fit the 450 MHz clock but has not
+been timed. With it the read credit loop is one cycle shorter, and each read
 client's output queue, 531 bits a beat in flops, holds five beats instead of
 six with the same one-beat slack. The rotators drop from 33,960 to 29,256
-gates and the output queues from 23,270 to 19,084. The beat buffers are RAM macros already.
-A further saving would realign read data once on the shared R channel
-before it is buffered, which needs a previous-beat register per client and
-a rework of the flush beat, and was not done.
+gates and the output queues from 23,270 to 19,084. The beat buffers are RAM
+macros already. A further saving would realign read data once on the shared
+R channel before it is buffered, which needs a previous-beat register per
+client and a rework of the flush beat, and was not done.
 
 Encode path. No part dominates. The encoder's column buffers are RAM macros.
-The rest is the segmenter's two-beat window and chunk shifter, the packer and
-its six-beat queue in flops (kept under 4,096 bits), the one-bit-wide
+The rest is the segmenter's two-beat window and chunk shifter, the packer
+and its six-beat queue in flops (kept under 4,096 bits), the one-bit-wide
 shifter for any lifting size, the step program's shift table read as logic,
 and separate TB CRC-24 and CRC-16 engines over half a beat per cycle. The
 coded-bit writer is now the group writer ``uln_group_writer`` that the
 concatenator's payload writer uses too.
 
-HARQ combiner. The pass is almost the whole unit. It holds three columns
-of 3,072 bits in flops (the gathered stored column and two write-back
-buffers), combines all 384 lanes of a column in one cycle with 384
-saturating adders and their filler and lane masks, and selects each
-write-back beat from 12 candidates. A column takes six bus beats at Zc 384,
-so combining 64 lanes per beat as the stored bytes arrive would need only
-64 adders. That change reorders the bank read ahead of the stored bytes and
-was not made.
+HARQ combiner. The pass is almost the whole unit. It holds three columns of
+3,072 bits in flops (the gathered stored column and two write-back buffers),
+combines all 384 lanes of a column in one cycle with 384 saturating adders
+and their filler and lane masks, and selects each write-back beat from 12
+candidates. A column takes six bus beats at Zc 384, so combining 64 lanes
+per beat as the stored bytes arrive would need only 64 adders. That change
+reorders the bank read ahead of the stored bytes and was not made.
