@@ -30,12 +30,12 @@ module uln_group_writer
     input logic [MAX_JOB_SLOTS-1:0] drop,
 
     // other writes that a job result waits for
-    input  logic finish_ready,
+    input logic finish_ready,
     output logic finish,
     output logic [MARK_W-1:0] issued,
     output logic [MARK_W-1:0] retired,
 
-    uln_dma_wr_if.client out_wr,
+    uln_dma_wr_if.client   out_wr,
     uln_job_done_if.source done
 );
 
@@ -86,8 +86,8 @@ module uln_group_writer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= GROUP_IDLE;
-      issued <= '0;
+      state   <= GROUP_IDLE;
+      issued  <= '0;
       retired <= '0;
     end else begin
       if (out_wr.done_valid) begin
@@ -145,8 +145,9 @@ module uln_group_writer
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign finish = job_mark_valid && finish_ready && (!done_valid || done.ready) &&
-      mark_reached(retired, job_mark_head.mark);
+  assign finish = job_mark_valid && finish_ready && (!done_valid || done.ready) && mark_reached(
+      retired, job_mark_head.mark
+  );
   assign done.valid = done_valid;
 
   always_ff @(posedge clk) begin
