@@ -313,23 +313,29 @@ per-slot error capture like any other burst.
      - HARQ bus
      - Cycles
    * - pass, first transmission
-     - either setting below
-     - 392
-   * - pass, combining
      - always ready, 40 to 120 cycles latency
+     - 392
+   * - pass, first transmission
+     - 70% ready, 20 to 200 cycles latency
+     - 392 to 402
+   * - pass, combining
+     - always ready
      - 401
    * - pass, combining
-     - 70% ready, 20 to 200 cycles latency
-     - 480
+     - 70% ready
+     - 464 to 478
    * - fill modelled in the test
      -
      - 1,153
    * - block to block, back to back
-     - either setting
-     - 1,154 to 1,155
+     - always ready
+     - 1,154
+   * - block to block, back to back
+     - 70% ready
+     - 1,144 to 1,168
    * - fill and pass in series
      -
-     - 1,545 to 1,633
+     - 1,545 to 1,631
    * - budget, half a block time (2,952 cycles from ``make run-core_bg1_z384``)
      -
      - 1,476
@@ -340,11 +346,14 @@ memories of two cores at ``LANES`` 384. The pass is counted from the input
 path's loaded report to the report to the sequencer. The input path is
 modelled there with a fill of 1,153 cycles, the figure that
 ``make run-rr_unit`` measures at E = 64,000 for a block with 424 filler
-bits. Fill and pass in series take
-1,545 to 1,633 cycles, above the budget of half a block time (1,476 cycles)
-for filling a bank with its HARQ pass, so that budget is missed. Because
-each pass overlaps the next fill, blocks still finish 1,154 to 1,155 cycles
-apart when they arrive back to back.
+bits. Fill and pass in series take 1,545 to 1,631 cycles, above the
+budget of half a block time (1,476 cycles) for filling a bank with its HARQ
+pass, so that budget is missed. Because each pass overlaps the next fill,
+blocks still finish 1,144 to 1,168 cycles apart when they arrive back to
+back. The figures with 70% ready move with the bus's random sequence. On
+the same test the RTL before the data mover's one-stage rotator gave 392,
+479 to 480 and 1,154 to 1,155 cycles there, and the always-ready figures
+are unchanged.
 
 At the top level with a quiet memory (``make run-tb_fill_harq``), a BG1 Zc
 384 block at E_r = 64,000 without filler is filled in 1,088 cycles and

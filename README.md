@@ -131,7 +131,7 @@ wrapper `uln_core_top`, and does not exist yet.
 | The same with every job a HARQ first transmission on its own process | 2,952 cycles per block per core, 2.854 payload bits per clock per core | 2.5 | `make run-tb_throughput_harq` |
 | Input path at the top level, BG1 Zc 384, E_r = 64,000 | blocks handed to the cores 1,005 cycles apart with and without HARQ; from fill command to hand-over 1,090 cycles without HARQ and 1,480 with it (fill 1,088, pass 392) | within half a block time (1,476 cycles) | `make run-tb_fill_harq` |
 | The same at E_r = 25,344 | 401 cycles apart without HARQ and 403 with it; hand-over after 468 and 858 cycles | within half a block time | `make run-tb_fill_harq` |
-| HARQ pass, BG1 Zc 384, 66 columns, unit test with a modelled 1,153-cycle fill | 392 cycles for a first transmission, 401 combining (480 with 70% ready and 20 to 200 cycles of latency); blocks finish 1,154 cycles apart | pass overlapped with the next fill | `make run-harq_unit` |
+| HARQ pass, BG1 Zc 384, 66 columns, unit test with a modelled 1,153-cycle fill | 392 cycles for a first transmission, 401 combining; with 70% ready and 20 to 200 cycles of latency 392 to 402 and 464 to 478; blocks finish 1,154 cycles apart (1,144 to 1,168 with 70% ready) | pass overlapped with the next fill | `make run-harq_unit` |
 | Encoder core, BG1 Zc 384 | 357 cycles from the first column to the coded block, 335 cycles per block back to back | under 800 (32 coded bits per cycle) | `make run-enc_core_unit` |
 | Encode path, BG1 Zc 384, E_r = 25,344, while write beats flow | 56.9 coded bits per cycle at Qm 2, 56.0 at Qm 8 | 32 | `make run-encpath_unit` |
 | Encoder at the top level, eight back-to-back BG1 Zc 384 encodes of G = 25,344 at Qm 2, between the first and the last record | 50.6 coded bits per cycle | 32 | `make run-tb_encode_throughput` |
@@ -181,7 +181,7 @@ or a weakness, with its reason.
 - `make pnr` does not exist yet. Hold and the fast corner are not checked.
 - Filling a bank and running the HARQ pass in series takes 1,480 cycles at
   the top level at Zc 384 and E_r = 64,000 (`make run-tb_fill_harq`, quiet
-  memory), 4 above half a block time (1,476), and 1,545 to 1,633 in the
+  memory), 4 above half a block time (1,476), and 1,545 to 1,631 in the
   combiner's unit test with a slower memory model. The pass overlaps the next
   block's fill, so blocks still reach the cores 1,005 cycles apart and both
   cores stay busy, but the latency of one block misses the figure. The
