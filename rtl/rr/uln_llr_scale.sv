@@ -26,10 +26,11 @@ module uln_llr_scale
   localparam int unsigned FULL1_W = MAG_W + SCALE_W;
   localparam int unsigned ROUND_SHIFT = 14;
   // Every gain is at least one, so a first product of 8,064 or more always clips to the largest
-  // magnitude. It is held at that value to keep the second multiplier 13 bits wide.
+  // magnitude. It is held at that value to keep the second multiplier 13 bits wide. The second
+  // product keeps its full width, and its top bits are constant zero.
   localparam int unsigned PROD1_CLIP = ((2 * CH_LLR_MAX + 1) << (ROUND_SHIFT - 1)) >> CSI_FRAC_W;
   localparam int unsigned PROD1_W = $clog2(PROD1_CLIP + 1);
-  localparam int unsigned PROD2_W = PROD1_W + CSI_W;
+  localparam int unsigned PROD2_W = FULL1_W + CSI_W;
   localparam int unsigned STAGES = 5;
   localparam int unsigned SHIFT_W = $clog2(RUN_LLRS);
   localparam int unsigned PHASE_W = 3;
