@@ -426,8 +426,9 @@ module tb_encpath #(
           automatic int s = slot;
           automatic int jj = j;
           repeat (cases[jj].kill_cycle) @(posedge clk);
+          // the kill rises after the edge, as a register in the front end drives it
           if (!job_done[jj]) begin
-            kill_req[s] = 1'b1;
+            kill_req[s] <= 1'b1;
             job_killed[jj] = 1'b1;
           end
         end
@@ -612,7 +613,7 @@ module tb_encpath #(
       end else begin
         $display("ok   %-28s killed, status %02x", cases[j].name, res.status);
       end
-      kill_req[slot]  = 1'b0;
+      kill_req[slot] <= 1'b0;
       slot_free[slot] = 1'b1;
     end
   end
