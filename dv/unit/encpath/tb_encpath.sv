@@ -160,7 +160,7 @@ module tb_encpath #(
       end
       if (u_dut.u_select.start_skip) skipped_blocks++;
       if (u_dut.u_segment.tok_take && u_dut.u_segment.tok_skip) skipped_tokens++;
-      if (u_dut.head_drop) dropped_groups++;
+      if (u_dut.beat_drop && u_dut.beat.group_first) dropped_groups++;
     end
   end
 
@@ -326,8 +326,9 @@ module tb_encpath #(
           automatic int s = slot;
           automatic int jj = j;
           repeat (cases[jj].kill_cycle) @(posedge clk);
+          // the kill rises after the edge, as a register in the front end drives it
           if (!job_done[jj]) begin
-            kill_req[s] = 1'b1;
+            kill_req[s] <= 1'b1;
             job_killed[jj] = 1'b1;
           end
         end
@@ -436,7 +437,7 @@ module tb_encpath #(
   // coded-bit beats per job
   always @(posedge clk) begin
     if (rst_n && wr[0].dat_valid && wr[0].dat_ready) begin
-      automatic int j = job_of_slot[u_dut.out_slot];
+      automatic int j = job_of_slot[wr[0].req_slot];
       if (beats_seen[j] == 0) first_beat[j] = cycle;
       last_beat[j] = cycle;
       beats_seen[j]++;
@@ -512,7 +513,7 @@ module tb_encpath #(
       end else begin
         $display("ok   %-28s killed, status %02x", cases[j].name, res.status);
       end
-      kill_req[slot]  = 1'b0;
+      kill_req[slot] <= 1'b0;
       slot_free[slot] = 1'b1;
     end
   end
