@@ -1,0 +1,39 @@
+# place and route of one decoder core in the OpenROAD flow (asap7)
+
+PNR_LANES ?= 9
+PNR_THREADS ?= 4
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_NAME = uln_core_top_pnr$(PNR_LANES)
+
+# The flow is capped at 10 GB of virtual memory, so that a layout can share the machine with a
+# full-size synthesis. A run that hits the cap stops with an allocation error instead of swapping.
+PNR_MEMORY_KB ?= 10485760
+
+# Timing-driven global placement is left off to save run time, because the core meets setup with
+# several hundred picoseconds to spare before placement. Timing repair after placement, after
+# the clock tree and after global routing still runs at both corners.
+PNR_VARS = DESIGN_NAME=uln_core_top DESIGN_NICKNAME=$(PNR_NAME) ULN_LANES=$(PNR_LANES) \
+	GPL_TIMING_DRIVEN=0
+
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(PNR_THREADS) \
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(PNR_DIR) $(PNR_VARS)
+
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
+
+.PHONY: pnr pnr-flow pnr-report pnr-check
+pnr: pnr-flow pnr-report pnr-check
+
+pnr-flow:
+	@mkdir -p $(PNR_DIR)
+	ulimit -v $(PNR_MEMORY_KB) && $(PNR_FLOW) finish
+
+# figures per corner, placement and routing state, and the reset net, from the final database
+pnr-report:
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_pnr.tcl RUN_LOG_NAME_STEM=uln_pnr_report \
+		> $(PNR_DIR)/uln_pnr_report.log
+
+pnr-check:
+	$(PYTHON) scripts/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)

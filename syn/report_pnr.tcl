@@ -1,0 +1,106 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# the flow's own extraction of the routed wires
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set out [open $::env(REPORTS_DIR)/uln_pnr.rpt w]
+set block [ord::get_db_block]
+
+# slack per corner
+puts $out "== slack per corner (ps)"
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set worst [sta::worst_slack -corner $corner $min_max]
+    set total [sta::total_negative_slack -corner $corner $min_max]
+    puts $out [format "%s %s worst %.1f tns %.1f" $corner $check $worst $total]
+  }
+}
+
+# placement
+puts $out "\n== placement"
+set unplaced 0
+foreach inst [$block getInsts] {
+  if {[lsearch -exact {NONE UNPLACED} [$inst getPlacementStatus]] >= 0} {
+    incr unplaced
+  }
+}
+puts $out "instances [llength [$block getInsts]] unplaced $unplaced"
+
+# routing
+# A signal net with two or more terminals must carry a routed wire. Power nets are left out
+# because they are special nets.
+puts $out "\n== routing"
+set signal_nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] == "NULL"} {
+    incr unrouted
+    if {$unrouted <= 10} {
+      puts $out "unrouted net [$net getName]"
+    }
+  }
+}
+puts $out "signal nets $signal_nets unrouted $unrouted"
+
+# reset tree
+# The tree is followed from the rst_n port through buffers and inverters. The first net must feed
+# buffers only, and no net of the tree may drive more than 64 loads.
+proc net_sinks {net} {
+  set sinks {}
+  foreach iterm [$net getITerms] {
+    if {[$iterm isInputSignal]} {
+      lappend sinks $iterm
+    }
+  }
+  return $sinks
+}
+
+proc is_buffer {inst} {
+  set master [$inst getMaster]
+  return [expr {[$master getType] == "CORE" && [regexp {^(BUF|INV|HB)} [$master getName]]}]
+}
+
+puts $out "\n== reset tree"
+set port_net [[$block findBTerm rst_n] getNet]
+set port_sinks [net_sinks $port_net]
+set port_other 0
+foreach iterm $port_sinks {
+  if {![is_buffer [$iterm getInst]]} {
+    incr port_other
+  }
+}
+set tree_nets 0
+set tree_buffers 0
+set tree_fanout 0
+set pending [list $port_net]
+while {[llength $pending]} {
+  set net [lindex $pending 0]
+  set pending [lrange $pending 1 end]
+  incr tree_nets
+  set sinks [net_sinks $net]
+  set tree_fanout [expr {max($tree_fanout, [llength $sinks])}]
+  foreach iterm $sinks {
+    set inst [$iterm getInst]
+    if {[is_buffer $inst]} {
+      incr tree_buffers
+      foreach output [$inst getITerms] {
+        if {[$output isOutputSignal] && [$output getNet] != "NULL"} {
+          lappend pending [$output getNet]
+        }
+      }
+    }
+  }
+}
+puts $out "port sinks [llength $port_sinks] not buffers $port_other"
+puts $out "tree nets $tree_nets buffers $tree_buffers largest fanout $tree_fanout limit 64"
+
+close $out
