@@ -1,6 +1,6 @@
 # place and route of one decoder core in the OpenROAD flow (asap7)
 
-PNR_LANES ?= 9
+PNR_LANES ?= 13
 PNR_THREADS ?= 4
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_NAME = uln_core_top_pnr$(PNR_LANES)

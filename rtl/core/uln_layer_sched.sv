@@ -52,6 +52,36 @@ module uln_layer_sched
     logic signed [ZC_W:0] diff;
   } stage_t;
 
+  // shift coefficients reduced to the lifting sizes this build runs
+  // Every Zc of a set that fits LANES divides the largest one that fits, so a coefficient taken
+  // modulo that size still gives the same shift. Sets with no fitting Zc read as zero. At 384 lanes
+  // the table is the generated one, and at reduced lane counts it maps to far fewer cells.
+  localparam int unsigned SETS = 1 << SET_W;
+  localparam int unsigned SPAN[SETS] = '{
+      set_span(0),
+      set_span(1),
+      set_span(2),
+      set_span(3),
+      set_span(4),
+      set_span(5),
+      set_span(6),
+      set_span(7)
+  };
+
+  logic [8:0] bg1_shift[uln_code_rom_pkg::BG1_EDGES][SETS];
+  logic [8:0] bg2_shift[uln_code_rom_pkg::BG2_EDGES][SETS];
+
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    for (genvar edge_id = 0; edge_id < uln_code_rom_pkg::BG1_EDGES; edge_id++) begin : g_bg1
+      assign bg1_shift[edge_id][set] = (SPAN[set] == 0) ? '0
+          : 9'(int'(BG1_EDGE_SHIFT[edge_id][set]) % SPAN[set]);
+    end
+    for (genvar edge_id = 0; edge_id < uln_code_rom_pkg::BG2_EDGES; edge_id++) begin : g_bg2
+      assign bg2_shift[edge_id][set] = (SPAN[set] == 0) ? '0
+          : 9'(int'(BG2_EDGE_SHIFT[edge_id][set]) % SPAN[set]);
+    end
+  end
+
   walk_state_e state;
   logic [MAX_ROWS-1:0] active;
   logic from_start;
@@ -227,7 +257,8 @@ module uln_layer_sched
     stage[2].entry.col <= rom_edge_col(bg2, stage[1].entry.edge_id);
     stage[2].entry.rank <= rom_edge_rank(bg2, stage[1].entry.edge_id);
     stage[2].entry.write_index <= rom_edge_write_index(bg2, stage[1].entry.edge_id);
-    stage[2].raw <= rom_edge_shift(bg2, stage[1].entry.edge_id, set_idx);
+    stage[2].raw <= bg2 ? bg2_shift[BG2_EDGE_W'(stage[1].entry.edge_id)][set_idx]
+        : bg1_shift[stage[1].entry.edge_id][set_idx];
   end
 
   // split the raw shift at bit j and start the column position product
@@ -334,6 +365,15 @@ module uln_layer_sched
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  function automatic int unsigned set_span(input int unsigned set);
+    set_span = 0;
+    for (int i = 0; i < NUM_LIFT; i++) begin
+      if (int'(LIFT_SET[i]) == set && int'(LIFT_ZC[i]) <= LANES && int'(LIFT_ZC[i]) > set_span) begin
+        set_span = int'(LIFT_ZC[i]);
+      end
+    end
+  endfunction
 
   function automatic logic [LANE_W-1:0] sat_lanes(input logic signed [POS_W:0] value);
     if (value <= 0) begin
