@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+RESET_FANOUT_LIMIT = 64
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_metrics(path, keys):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as err:
+        raise ReportError(f"{path}: {err}") from err
+    values = {}
+    for key in keys:
+        if key not in metrics:
+            raise ReportError(f"{path}: no {key}")
+        try:
+            values[key] = float(metrics[key])
+        except (TypeError, ValueError) as err:
+            raise ReportError(f"{path}: {key} = {metrics[key]!r} is not a number") from err
+    return values
+
+
+def sections(path):
+    """Lines of each '== title' section, blank lines dropped."""
+    found = {}
+    title = None
+    for line in read_text(path).splitlines():
+        if line.startswith("== "):
+            title = line[3:].strip()
+            found[title] = []
+        elif line.strip():
+            if title is None:
+                raise ReportError(f"{path}: line outside a section: {line!r}")
+            found[title].append(line.strip())
+    return found
+
+
+def parse(lines, title, patterns):
+    """Every line of a section must match one pattern; returns the matches by pattern name."""
+    matches = {}
+    for line in lines:
+        for name, pattern in patterns.items():
+            match = re.fullmatch(pattern, line)
+            if match:
+                matches.setdefault(name, []).append(match)
+                break
+        else:
+            raise ReportError(f"section {title!r}: cannot parse {line!r}")
+    return matches
+
+
+def section(found, title):
+    if title not in found:
+        raise ReportError(f"no section {title!r}")
+    return found[title]
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: pnr_check.py REPORTS_DIR LOGS_DIR")
+    reports = Path(sys.argv[1])
+    logs = Path(sys.argv[2])
+    failures = []
+    number = r"(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)"
+
+    try:
+        # size
+        size = read_metrics(logs / "6_report.json", (
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__area__stdcell",
+            "finish__design__instance__utilization",
+        ))
+        cells = int(size["finish__design__instance__count__stdcell"])
+        area = size["finish__design__instance__area__stdcell"]
+        utilization = 100.0 * size["finish__design__instance__utilization"]
+        print(f"standard cells {cells}, area {area:.1f} um2, utilization {utilization:.1f} percent")
+
+        # router violations, from the router's metric and its own report
+        drc = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
+        drc_errors = int(drc["detailedroute__route__drc_errors"])
+        drc_listed = len(re.findall(r"^\s*violation type:", read_text(reports / "5_route_drc.rpt"),
+                                    re.MULTILINE))
+        print(f"router DRC violations {drc_errors}, listed in 5_route_drc.rpt {drc_listed}")
+        if drc_errors != 0 or drc_listed != 0:
+            failures.append("router DRC violations")
+
+        found = sections(reports / "uln_pnr.rpt")
+
+        # slack per corner
+        title = "slack per corner (ps)"
+        matches = parse(section(found, title), title, {
+            "slack": rf"(\w+) (setup|hold) worst {number} tns {number}",
+        })
+        slack = {(m[1], m[2]): (float(m[3]), float(m[4])) for m in matches.get("slack", [])}
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                if (corner, check) not in slack:
+                    raise ReportError(f"no {check} slack at {corner}")
+            worst, tns = slack[(corner, "setup")]
+            hold, hold_tns = slack[(corner, "hold")]
+            print(f"{corner}: WNS {min(worst, 0.0):.1f} ps (worst setup slack {worst:.1f}), "
+                  f"TNS {tns:.1f} ps, worst hold slack {hold:.1f} ps (hold TNS {hold_tns:.1f})")
+            if worst < 0 or tns < 0:
+                failures.append(f"negative setup slack at {corner}")
+            if hold < 0 or hold_tns < 0:
+                failures.append(f"negative hold slack at {corner}")
+
+        # placement
+        title = "placement"
+        matches = parse(section(found, title), title, {"count": r"instances (\d+) unplaced (\d+)"})
+        if len(matches.get("count", [])) != 1:
+            raise ReportError("no instance count")
+        unplaced = int(matches["count"][0][2])
+        print(f"instances {matches['count'][0][1]}, unplaced {unplaced}")
+        if unplaced:
+            failures.append("unplaced instances")
+
+        # routing
+        title = "routing"
+        matches = parse(section(found, title), title, {
+            "count": r"signal nets (\d+) unrouted (\d+)",
+            "net": r"unrouted net \S+",
+        })
+        if len(matches.get("count", [])) != 1:
+            raise ReportError("no net count")
+        unrouted = int(matches["count"][0][2])
+        print(f"signal nets {matches['count'][0][1]}, unrouted {unrouted}")
+        if unrouted:
+            failures.append("unrouted nets")
+
+        # reset tree
+        title = "reset tree"
+        matches = parse(section(found, title), title, {
+            "port": r"port sinks (\d+) not buffers (\d+)",
+            "tree": r"tree nets (\d+) buffers (\d+) largest fanout (\d+) limit (\d+)",
+        })
+        if len(matches.get("port", [])) != 1 or len(matches.get("tree", [])) != 1:
+            raise ReportError("reset tree incomplete")
+        port, tree = matches["port"][0], matches["tree"][0]
+        print(f"rst_n: {tree[2]} buffers, {tree[1]} nets, largest fanout {tree[3]}")
+        if int(tree[4]) != RESET_FANOUT_LIMIT:
+            raise ReportError(f"reset fanout limit {tree[4]}, expected {RESET_FANOUT_LIMIT}")
+        if int(port[1]) == 0 or int(port[2]) != 0 or int(tree[2]) == 0:
+            failures.append("rst_n port not buffered")
+        if int(tree[3]) > RESET_FANOUT_LIMIT:
+            failures.append(f"rst_n tree net with fanout above {RESET_FANOUT_LIMIT}")
+    except ReportError as err:
+        print(f"FAIL: {err}")
+        return 1
+
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    if failures:
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
