@@ -81,13 +81,16 @@ def main():
         # size
         size = read_metrics(logs / "6_report.json", (
             "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros",
             "finish__design__instance__area__stdcell",
             "finish__design__instance__utilization",
         ))
         cells = int(size["finish__design__instance__count__stdcell"])
+        macros = int(size["finish__design__instance__count__macros"])
         area = size["finish__design__instance__area__stdcell"]
         utilization = 100.0 * size["finish__design__instance__utilization"]
-        print(f"standard cells {cells}, area {area:.1f} um2, utilization {utilization:.1f} percent")
+        print(f"standard cells {cells} (area {area:.1f} um2), macros {macros}, "
+              f"utilization {utilization:.1f} percent")
 
         # router violations, from the router's metric and its own report
         drc = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))

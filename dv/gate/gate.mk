@@ -5,7 +5,8 @@ VVP ?= vvp
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_BLOCKS ?= dv/tests/cases/lanes32.blk
-GATE_COUNT ?= 2
+# blocks run, 0 for every block of the file that fits the lanes
+GATE_COUNT ?= 0
 
 # $(1) run name, $(2) netlist
 # Icarus has no timing for the cell models' edge paths and warns once per cell type, so those

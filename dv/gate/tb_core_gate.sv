@@ -165,7 +165,7 @@ module tb_core_gate
     end
   endfunction
 
-  // the count-th block of the file with bg2 set and Zc within the lanes, counted from 0
+  // the count-th block of the file with Zc within the lanes, counted from 0
   task automatic read_block(input string path, input integer count, output bit found);
     integer fd;
     integer seen;
@@ -184,10 +184,10 @@ module tb_core_gate
       if (word == "block") begin
         integer a;
         integer j;
-        keep = (field("bg2") != 0) && (field("zc") <= LANES);
+        keep = field("zc") <= LANES;
         if (keep) begin
           params = '0;
-          params.bg2 = 1'b1;
+          params.bg2 = field("bg2") != 0;
           params.zc = ZC_W'(field("zc"));
           params.set_idx = SET_W'(field("set"));
           j = lift_shift(field("zc"));
@@ -314,10 +314,10 @@ module tb_core_gate
       end
     end
     $display(
-        "block %0d bg2 zc %0d kprime %0d: iterations %0d/%0d syndrome %0d/%0d crc %0d/%0d retried %0d/%0d, %0d cycles",
-        index, params.zc, params.k_prime, res_status.iterations, exp_iterations,
-        res_status.syndrome_ok, exp_syndrome_ok, res_status.crc_ok, exp_crc_ok, res_status.retried,
-        exp_retried, cycle - began);
+        "block %0d bg%0d zc %0d kprime %0d: iterations %0d/%0d syndrome %0d/%0d crc %0d/%0d retried %0d/%0d, %0d cycles",
+        index, params.bg2 ? 2 : 1, params.zc, params.k_prime, res_status.iterations,
+        exp_iterations, res_status.syndrome_ok, exp_syndrome_ok, res_status.crc_ok, exp_crc_ok,
+        res_status.retried, exp_retried, cycle - began);
     if (int'(res_block) != index % (1 << BLOCK_W)) error("result block number");
     if (res_status.dropped !== 1'b0) error("block dropped");
     if (mismatches != 0) error($sformatf("%0d hard decisions differ", mismatches));
@@ -334,11 +334,12 @@ module tb_core_gate
   initial begin
     string path;
     integer count;
+    integer checked;
     bit found;
     cycle  = 0;
     errors = 0;
     if (!$value$plusargs("blocks=%s", path)) $fatal(1, "FAIL: no +blocks=<file>");
-    if (!$value$plusargs("count=%d", count)) count = 1;
+    if (!$value$plusargs("count=%d", count)) count = 0;
 
     // idle inputs, reset not yet asserted, every flop of the netlist at X
     rst_n = 1'bx;
@@ -399,14 +400,19 @@ module tb_core_gate
     $display("payload after reset: release bank %b slot %b block %b status %b", bank_release_id,
              res_slot, res_block, res_status);
 
-    // blocks decoded against the model's vectors, the first one straight after reset
-    for (int index = 0; index < count; index++) begin
-      read_block(path, index, found);
-      if (!found) $fatal(1, "FAIL: no BG2 block %0d within %0d lanes in %s", index, LANES, path);
-      decode(index, index % 2);
+    // every block that fits, or the first count of them, against the model's vectors
+    // The first one starts straight after reset.
+    checked = 0;
+    read_block(path, checked, found);
+    if (!found) $fatal(1, "FAIL: no block within %0d lanes in %s", LANES, path);
+    while (found && (count == 0 || checked < count)) begin
+      decode(checked, checked % 2);
+      checked = checked + 1;
+      read_block(path, checked, found);
     end
+    if (checked < count) error($sformatf("only %0d blocks within %0d lanes", checked, LANES));
 
-    $display("%0d blocks checked, %0d errors", count, errors);
+    $display("%0d blocks checked, %0d errors", checked, errors);
     if (errors == 0) begin
       $display("PASS");
       $finish;
