@@ -23,17 +23,32 @@ PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
 
-.PHONY: pnr pnr-flow pnr-report pnr-check
-pnr: pnr-flow pnr-report pnr-check
-
-pnr-flow:
+define pnr_flow
 	@mkdir -p $(PNR_DIR)
 	ulimit -v $(PNR_MEMORY_KB) && $(PNR_FLOW) finish
+endef
 
-# figures per corner, placement and routing state, and the reset net, from the final database
-pnr-report:
+# figures per corner, placement and routing state, and the reset tree, from the final database
+define pnr_report
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_pnr.tcl RUN_LOG_NAME_STEM=uln_pnr_report \
 		> $(PNR_DIR)/uln_pnr_report.log
+endef
+
+define pnr_check
+	$(PYTHON) scripts/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
+endef
+
+.PHONY: pnr pnr-flow pnr-report pnr-check
+pnr:
+	$(pnr_flow)
+	$(pnr_report)
+	$(pnr_check)
+
+pnr-flow:
+	$(pnr_flow)
+
+pnr-report:
+	$(pnr_report)
 
 pnr-check:
-	$(PYTHON) scripts/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
+	$(pnr_check)
