@@ -76,7 +76,9 @@ flow image is missing, and runs the command.
 | `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds; see `doc/testplan.rst` |
 | `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
 | `make synth` | OpenROAD flow synthesis of the full default build on ASAP7, timed at the slow corner (see the known issues) |
-| `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes, the build `make pnr` will place |
+| `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes |
+| `make pnr` | OpenROAD flow place and route of one decoder core at `PNR_LANES` lanes (13 by default) on ASAP7, then its pass criteria (outside CI) |
+| `make pnr-gate`, `make pnr-gate-synth` | the gate-level core test in Icarus on the routed or the synthesized netlist of `make pnr` (outside CI) |
 | `make synth-top-rest` | the full top with both cores as black boxes, timed in OpenSTA |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
@@ -109,9 +111,51 @@ The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
 384 lanes, and a bare build without encoder and combiner at 32 lanes. `make
 synth` and `make synth-core` share `syn/config.mk` and `syn/constraint.sdc`
-(one 450 MHz clock). `make pnr` is planned to place and route one decoder
-core at a reduced lane count from the same files, through the flat-port
-wrapper `uln_core_top`, and does not exist yet.
+(one 450 MHz clock). `make pnr` uses the same two files for one decoder
+core at a reduced lane count, through the flat-port wrapper `uln_core_top`
+(see below).
+
+## Layout
+
+`make pnr` places and routes one decoder core at 13 lanes in the stock
+OpenROAD flow on ASAP7. It reads `syn/config.mk` and `syn/constraint.sdc` as
+`make synth` does, and only the design (`uln_core_top`) and the lane count
+differ, so the clock, the I/O budget and the macro list are those of the
+full build. Thirteen is the smallest lane count at which the per-edge sign
+RAM and the Q RAM hold more than 4,096 bits and are mapped to register-file
+macros. At 8 lanes both stay flip-flops and the core synthesizes to 79,172
+cells, against 57,049 at 13 lanes. Layout run time and memory grow with the
+cell count, so the smallest core that keeps every RAM in a macro is placed.
+The lane count is set with `PNR_LANES`. The flow runs on four threads
+(`PNR_THREADS`) under a 10 GB virtual memory cap, with timing-driven global
+placement turned off. Timing repair after placement, clock tree synthesis
+and global routing still runs at both corners.
+
+After the flow, `syn/report_pnr.tcl` reads the final database with the
+flow's extracted parasitics and propagated clocks, and `scripts/pnr_check.py`
+applies the pass criteria below. A missing report, a missing section or a
+line the script cannot parse fails the target.
+
+| Criterion | Read from |
+|---|---|
+| every signal net with two or more terminals has a routed wire | final database (`uln_pnr.rpt`) |
+| no router DRC violation | `5_2_route.json` and `5_route_drc.rpt` |
+| no unplaced instance | final database |
+| worst setup and hold slack at least zero and no negative total, at the WC and at the BC corner | final database |
+| the `rst_n` port feeds buffers only, and no net of its buffer tree drives more than 64 loads | final database |
+
+The gate-level test `dv/gate/tb_core_gate.sv` runs in Icarus on the netlist
+with the platform's RVT cell models, `empty.v` and the RAM macro models in
+`syn/models`. The flip-flop models start at X. `rst_n` is held low for one
+clock, and `start_ready`, `bank_release` and `res_valid` must then be known
+for 40 cycles. The payload of those handshakes (`bank_release_id`,
+`res_slot`, `res_block`, `res_status`) and the RAM read data stay unknown
+until their first transfer. The test then loads and decodes every block of
+`dv/tests/cases/lanes32.blk` that fits the lane count, the first one
+straight after reset, and checks the hard decisions, iteration count and
+syndrome, CRC and retry flags against the model's values, as `make
+run-core_lanes32` does for the RTL. At 13 lanes these are nine blocks: BG1
+at Zc 2 and 10, and BG2 at Zc 7.
 
 ## Features
 
@@ -166,6 +210,7 @@ wrapper `uln_core_top`, and does not exist yet.
 | Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
+| Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
 | Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged) | not met: total 90.5 percent of lines, 88.7 percent of branches; below 90 are fe lines (87.0), dma branches (88.9), seg lines and branches (82.5, 79.2) and core branches (87.9); rr, harq and enc met; 87 of 89 cover points hit, each generate loop of cover properties counted as one point. Without the bare build's two tests every unit is met (lines 93.8 to 98.7, branches 92.6 to 97.8 percent, total 96.9 and 95.1) | 90 percent per unit, every cover point | `make coverage` steps, run in parts (see the known issues) |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
