@@ -107,6 +107,7 @@ def main():
         title = "slack per corner (ps)"
         matches = parse(section(found, title), title, {
             "slack": rf"(\w+) (setup|hold) worst {number} tns {number}",
+            "path": r"\w+ (setup|hold) path \S+ to \S+",
         })
         slack = {(m[1], m[2]): (float(m[3]), float(m[4])) for m in matches.get("slack", [])}
         for corner in CORNERS:

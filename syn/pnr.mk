@@ -29,9 +29,13 @@ define pnr_flow
 endef
 
 # figures per corner, placement and routing state, and the reset tree, from the final database
+# PNR_STAGE=4_cts reads the database after the clock tree instead, with placement parasitics.
+PNR_STAGE ?= 6_final
+
 define pnr_report
-	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_pnr.tcl RUN_LOG_NAME_STEM=uln_pnr_report \
-		> $(PNR_DIR)/uln_pnr_report.log
+	ULN_PNR_STAGE=$(PNR_STAGE) $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_pnr.tcl \
+		RUN_LOG_NAME_STEM=uln_pnr_report_$(PNR_STAGE) > $(PNR_DIR)/uln_pnr_report_$(PNR_STAGE).log
+	@cat $(PNR_REPORTS)/uln_pnr$(if $(filter 6_final,$(PNR_STAGE)),,_$(PNR_STAGE)).rpt
 endef
 
 define pnr_check

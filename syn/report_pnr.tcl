@@ -1,11 +1,16 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+set stage $::env(ULN_PNR_STAGE)
+load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 
-# the flow's own extraction of the routed wires
-read_spef $::env(RESULTS_DIR)/6_final.spef
-
-set out [open $::env(REPORTS_DIR)/uln_pnr.rpt w]
+# the flow's own extraction of the routed wires, or placement estimates for an earlier stage
+if {$stage == "6_final"} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set out [open $::env(REPORTS_DIR)/uln_pnr.rpt w]
+} else {
+  estimate_parasitics -placement
+  set out [open $::env(REPORTS_DIR)/uln_pnr_$stage.rpt w]
+}
 set block [ord::get_db_block]
 
 # slack per corner
@@ -15,6 +20,13 @@ foreach corner $::env(CORNERS) {
     set worst [sta::worst_slack -corner $corner $min_max]
     set total [sta::total_negative_slack -corner $corner $min_max]
     puts $out [format "%s %s worst %.1f tns %.1f" $corner $check $worst $total]
+    set path_end [lindex [find_timing_paths -path_delay [string range $min_max 1 end] \
+      -corner $corner] 0]
+    if {$path_end != ""} {
+      puts $out [format "%s %s path %s to %s" $corner $check \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
   }
 }
 

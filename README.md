@@ -210,6 +210,8 @@ at Zc 2 and 10, and BG2 at Zc 7.
 | Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
+| Layout, one decoder core at 13 lanes, after the clock tree, placement parasitics, propagated clock at 2,222 ps | 57,049 cells from synthesis, 75,485 standard cells after 11,796 hold buffers, 19 macros, 44.7 percent utilization of 31,114 um2; no unplaced instance; worst setup slack +135.5 ps at WC and +611.5 ps at BC, TNS 0; worst hold slack +48.6 ps at WC and -0.6 ps at BC (TNS -1.3 ps); `rst_n` drives one buffer of a 26-buffer tree, largest fanout 15 | no negative setup or hold slack at WC and BC | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
+| Layout to the end, routed | not finished: global routing was still in pin access (20,000 instance groups done) 86 minutes into the run on a loaded machine, see the known issues | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
 | Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged) | not met: total 90.5 percent of lines, 88.7 percent of branches; below 90 are fe lines (87.0), dma branches (88.9), seg lines and branches (82.5, 79.2) and core branches (87.9); rr, harq and enc met; 87 of 89 cover points hit, each generate loop of cover properties counted as one point. Without the bare build's two tests every unit is met (lines 93.8 to 98.7, branches 92.6 to 97.8 percent, total 96.9 and 95.1) | 90 percent per unit, every cover point | `make coverage` steps, run in parts (see the known issues) |
@@ -247,7 +249,20 @@ or a weakness, with its reason.
   outputs through a gate, because those outputs are held low while reset is
   asserted. Before placement that input-to-output path shows -475 ps on the
   unbuffered reset net.
-- `make pnr` does not exist yet. Hold and the fast corner are not checked.
+- `make pnr` has not run to its end. The first run of the 13-lane core was
+  synthesized, placed and its clock tree built in 55 minutes (peak memory
+  1.0 GB), then spent over 30 minutes in the pin access of global routing
+  with the machine's load near 22 on 8 processors, and had not routed when
+  these figures were written. So no routed net count, router DRC count, routed
+  slack or routed gate-level run exists yet. After the clock tree the BC
+  corner shows a hold slack of -0.6 ps (TNS -1.3 ps) on placement
+  parasitics, which the repair after global routing must clear.
+- The 13-lane core is 57,049 cells from synthesis, above the 40,000 at
+  which a block is placed whole, and the repair after the clock tree adds
+  11,796 hold buffers for 1,292 endpoints with hold violations. Where they
+  sit has not been analysed. The scheduler's read
+  FIFO (20 full read entries, 8,925 cells) is the largest part left that
+  does not scale with the lanes.
 - Filling a bank and running the HARQ pass in series takes 1,480 cycles at
   the top level at Zc 384 and E_r = 64,000 (`make run-tb_fill_harq`, quiet
   memory), 4 above half a block time (1,476), and 1,545 to 1,633 in the
