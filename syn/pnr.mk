@@ -10,8 +10,7 @@ PNR_NAME = uln_core_top_pnr$(PNR_LANES)
 PNR_MEMORY_KB ?= 10485760
 
 # Timing-driven global placement is left off to save run time, because the core meets setup with
-# several hundred picoseconds to spare before placement. Timing repair after placement, after
-# the clock tree and after global routing still runs at both corners.
+# several hundred picoseconds to spare before placement. The later timing repairs still run.
 PNR_VARS = DESIGN_NAME=uln_core_top DESIGN_NICKNAME=$(PNR_NAME) ULN_LANES=$(PNR_LANES) \
 	GPL_TIMING_DRIVEN=0
 

@@ -128,8 +128,8 @@ cells, against 57,049 at 13 lanes. Layout run time and memory grow with the
 cell count, so the smallest core that keeps every RAM in a macro is placed.
 The lane count is set with `PNR_LANES`. The flow runs on four threads
 (`PNR_THREADS`) under a 10 GB virtual memory cap, with timing-driven global
-placement turned off. Timing repair after placement, clock tree synthesis
-and global routing still runs at both corners.
+placement turned off. The timing repairs after placement, after the clock
+tree and after global routing run as the flow sets them, on both corners.
 
 After the flow, `syn/report_pnr.tcl` reads the final database with the
 flow's extracted parasitics and propagated clocks, and `scripts/pnr_check.py`
