@@ -37,3 +37,12 @@ pnr-gate:
 
 pnr-gate-synth:
 	$(call gate_run,pnr_gate_synth,$(PNR_RESULTS)/1_2_yosys.v)
+
+# the same blocks on the RTL core at the layout's lane count, in Verilator
+.PHONY: pnr-rtl
+pnr-rtl:
+	$(MAKE) --no-print-directory $(BUILD)/pnr_rtl/Vtb_core
+	$(call core_tb_run,pnr_rtl,+blocks=$(GATE_BLOCKS))
+
+$(BUILD)/pnr_rtl/Vtb_core: dv/unit/core/tb_core.sv $(shell $(PYTHON) scripts/flist.py rtl/uln.f) $(shell cat rtl/core/core.f)
+	$(call core_tb_build,$(PNR_LANES))

@@ -79,6 +79,7 @@ flow image is missing, and runs the command.
 | `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes |
 | `make pnr` | OpenROAD flow place and route of one decoder core at `PNR_LANES` lanes (13 by default) on ASAP7, then its pass criteria (outside CI) |
 | `make pnr-gate`, `make pnr-gate-synth` | the gate-level core test in Icarus on the routed or the synthesized netlist of `make pnr` (outside CI) |
+| `make pnr-rtl` | the same blocks on the RTL core at `PNR_LANES` lanes in Verilator |
 | `make synth-top-rest` | the full top with both cores as black boxes, timed in OpenSTA |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
@@ -155,7 +156,8 @@ until their first transfer. The test then loads and decodes every block of
 straight after reset, and checks the hard decisions, iteration count and
 syndrome, CRC and retry flags against the model's values, as `make
 run-core_lanes32` does for the RTL. At 13 lanes these are nine blocks: BG1
-at Zc 2 and 10, and BG2 at Zc 7.
+at Zc 2 and 10, and BG2 at Zc 7. `make pnr-rtl` runs the same blocks on the
+RTL core at the layout's lane count.
 
 ## Features
 
@@ -213,6 +215,7 @@ at Zc 2 and 10, and BG2 at Zc 7.
 | Layout, one decoder core at 13 lanes, after the clock tree, placement parasitics, propagated clock at 2,222 ps | 57,049 cells from synthesis, 75,485 standard cells after 11,796 hold buffers, 19 macros, 44.7 percent utilization of 31,114 um2; no unplaced instance; worst setup slack +135.5 ps at WC and +611.5 ps at BC, TNS 0; worst hold slack +48.6 ps at WC and -0.6 ps at BC (TNS -1.3 ps); `rst_n` drives one buffer of a 26-buffer tree, largest fanout 15 | no negative setup or hold slack at WC and BC | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
 | Layout to the end, routed | not finished: global routing was still in pin access (20,000 instance groups done) 86 minutes into the run on a loaded machine, see the known issues | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
+| The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
 | Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged) | not met: total 90.5 percent of lines, 88.7 percent of branches; below 90 are fe lines (87.0), dma branches (88.9), seg lines and branches (82.5, 79.2) and core branches (87.9); rr, harq and enc met; 87 of 89 cover points hit, each generate loop of cover properties counted as one point. Without the bare build's two tests every unit is met (lines 93.8 to 98.7, branches 92.6 to 97.8 percent, total 96.9 and 95.1) | 90 percent per unit, every cover point | `make coverage` steps, run in parts (see the known issues) |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
