@@ -256,16 +256,17 @@ or a weakness, with its reason.
   synthesized, placed and its clock tree built in 55 minutes (peak memory
   1.0 GB), then spent over 30 minutes in the pin access of global routing
   with the machine's load near 22 on 8 processors, and had not routed when
-  these figures were written. So no routed net count, router DRC count, routed
-  slack or routed gate-level run exists yet. After the clock tree the BC
-  corner shows a hold slack of -0.6 ps (TNS -1.3 ps) on placement
-  parasitics, which the repair after global routing must clear.
+  these figures were written. So no routed net count, router DRC count or
+  routed slack exists yet, and `make pnr-gate` has not run on a routed
+  netlist (only `make pnr-gate-synth` on the synthesized one). After the
+  clock tree the BC corner shows a hold slack of -0.6 ps (TNS -1.3 ps) on
+  placement parasitics, which the repair after global routing must clear.
 - The 13-lane core is 57,049 cells from synthesis, above the 40,000 at
   which a block is placed whole, and the repair after the clock tree adds
   11,796 hold buffers for 1,292 endpoints with hold violations. Where they
-  sit has not been analysed. The scheduler's read
-  FIFO (20 full read entries, 8,925 cells) is the largest part left that
-  does not scale with the lanes.
+  sit has not been analysed. The scheduler's read FIFO (20 full read
+  entries, 8,925 cells) is the largest part left that does not scale with
+  the lanes.
 - Filling a bank and running the HARQ pass in series takes 1,480 cycles at
   the top level at Zc 384 and E_r = 64,000 (`make run-tb_fill_harq`, quiet
   memory), 4 above half a block time (1,476), and 1,545 to 1,633 in the
