@@ -213,7 +213,8 @@ RTL core at the layout's lane count.
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
 | Layout, one decoder core at 13 lanes, after the clock tree, placement parasitics, propagated clock at 2,222 ps | 57,049 cells from synthesis, 75,485 standard cells after 11,796 hold buffers, 19 macros, 44.7 percent utilization of 31,114 um2; no unplaced instance; worst setup slack +135.5 ps at WC and +611.5 ps at BC, TNS 0; worst hold slack +48.6 ps at WC and -0.6 ps at BC (TNS -1.3 ps); `rst_n` drives one buffer of a 26-buffer tree, largest fanout 15 | no negative setup or hold slack at WC and BC | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
-| Layout to the end, routed | not finished: global routing was still in pin access (20,000 instance groups done) 86 minutes into the run on a loaded machine, see the known issues | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
+| Layout after global routing, global-route parasitics, worst of WC and BC | 75,506 standard cells; all 72,908 nets routed globally with no overflow, 624,156 um; worst setup slack +0.5 ps and worst hold slack +0.7 ps, no negative total; no antenna violation; 51 minutes, peak memory 2.1 GB | no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
+| Layout to the end, routed | not finished: detailed routing had started about 110 minutes into the run, see the known issues | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
@@ -254,13 +255,15 @@ or a weakness, with its reason.
   unbuffered reset net.
 - `make pnr` has not run to its end. The first run of the 13-lane core was
   synthesized, placed and its clock tree built in 55 minutes (peak memory
-  1.0 GB), then spent over 30 minutes in the pin access of global routing
-  with the machine's load near 22 on 8 processors, and had not routed when
-  these figures were written. So no routed net count, router DRC count or
+  1.0 GB), then spent 51 minutes in global routing, most of it in pin
+  access with the machine's load near 22 on 8 processors, and was in
+  detailed routing when these figures were written. So no routed net count, router DRC count or
   routed slack exists yet, and `make pnr-gate` has not run on a routed
   netlist (only `make pnr-gate-synth` on the synthesized one). After the
-  clock tree the BC corner shows a hold slack of -0.6 ps (TNS -1.3 ps) on
-  placement parasitics, which the repair after global routing must clear.
+  clock tree the BC corner showed a hold slack of -0.6 ps (TNS -1.3 ps) on
+  placement parasitics. The repair after global routing cleared it, but
+  left setup and hold slack within 1 ps of zero, so the routed parasitics
+  may still turn either negative.
 - The 13-lane core is 57,049 cells from synthesis, above the 40,000 at
   which a block is placed whole, and the repair after the clock tree adds
   11,796 hold buffers for 1,292 endpoints with hold violations. Where they
