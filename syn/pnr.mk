@@ -1,0 +1,57 @@
+# place and route of one decoder core in the OpenROAD flow (asap7)
+
+PNR_LANES ?= 13
+PNR_THREADS ?= 4
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_NAME = uln_core_top_pnr$(PNR_LANES)
+
+# The flow is capped at 10 GB of virtual memory, so that a layout can share the machine with a
+# full-size synthesis. A run that hits the cap stops with an allocation error instead of swapping.
+PNR_MEMORY_KB ?= 10485760
+
+# Timing-driven global placement is left off to save run time, because the core meets setup with
+# several hundred picoseconds to spare before placement. The later timing repairs still run.
+PNR_VARS = DESIGN_NAME=uln_core_top DESIGN_NICKNAME=$(PNR_NAME) ULN_LANES=$(PNR_LANES) \
+	GPL_TIMING_DRIVEN=0
+
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(PNR_THREADS) \
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(PNR_DIR) $(PNR_VARS)
+
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
+
+define pnr_flow
+	@mkdir -p $(PNR_DIR)
+	ulimit -v $(PNR_MEMORY_KB) && $(PNR_FLOW) finish
+endef
+
+# figures per corner, placement and routing state, and the reset tree, from the final database
+# PNR_STAGE=4_cts reads the database after the clock tree instead, with placement parasitics.
+PNR_STAGE ?= 6_final
+
+define pnr_report
+	ULN_PNR_STAGE=$(PNR_STAGE) $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_pnr.tcl \
+		RUN_LOG_NAME_STEM=uln_pnr_report_$(PNR_STAGE) > $(PNR_DIR)/uln_pnr_report_$(PNR_STAGE).log
+	@cat $(PNR_REPORTS)/uln_pnr$(if $(filter 6_final,$(PNR_STAGE)),,_$(PNR_STAGE)).rpt
+endef
+
+define pnr_check
+	$(PYTHON) scripts/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
+endef
+
+.PHONY: pnr pnr-flow pnr-report pnr-check
+pnr:
+	$(pnr_flow)
+	$(pnr_report)
+	$(pnr_check)
+
+pnr-flow:
+	$(pnr_flow)
+
+pnr-report:
+	$(pnr_report)
+
+pnr-check:
+	$(pnr_check)
