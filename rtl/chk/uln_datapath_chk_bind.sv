@@ -69,11 +69,11 @@ bind uln_cnu_upd uln_datapath_chk_cnu_upd #(
 
 bind uln_chan_mem uln_datapath_chk_chan #(
     .LANES(LANES),
-    .CORE_ID(CORE_ID),
     .CHAN_LATENCY(CHAN_LATENCY)
 ) u_datapath_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .core_id(core_id),
     .fill_core(fill.core),
     .fill_rd_en(fill.rd_en),
     .fill_rd_bank(fill.rd_bank),

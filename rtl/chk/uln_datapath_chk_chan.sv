@@ -2,11 +2,11 @@ module uln_datapath_chk_chan
   import uln_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned CORE_ID = 0,
     parameter int unsigned CHAN_LATENCY = 2
 ) (
     input logic clk,
     input logic rst_n,
+    input logic core_id,
     input logic fill_core,
     input logic fill_rd_en,
     input logic fill_rd_bank,
@@ -36,8 +36,8 @@ module uln_datapath_chk_chan
   logic fill_rd_hit;
   logic fill_wr_hit;
 
-  assign fill_rd_hit = fill_rd_en && (fill_core == 1'(CORE_ID));
-  assign fill_wr_hit = fill_wr_en && (fill_core == 1'(CORE_ID));
+  assign fill_rd_hit = fill_rd_en && (fill_core == core_id);
+  assign fill_wr_hit = fill_wr_en && (fill_core == core_id);
 
   // shared bank port
   a_bank_read_clash :
@@ -54,8 +54,8 @@ module uln_datapath_chk_chan
   logic [1:0] fill_banks;
   logic [1:0] comb_banks;
 
-  assign comb_rd_hit = comb_rd_en && (comb_core == 1'(CORE_ID));
-  assign comb_wr_hit = comb_wr_en && (comb_core == 1'(CORE_ID));
+  assign comb_rd_hit = comb_rd_en && (comb_core == core_id);
+  assign comb_wr_hit = comb_wr_en && (comb_core == core_id);
 
   always_comb begin
     fill_banks = '0;

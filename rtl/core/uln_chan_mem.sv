@@ -2,11 +2,11 @@ module uln_chan_mem
   import uln_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned CORE_ID = 0,
     parameter int unsigned CHAN_LATENCY = 2
 ) (
     input logic clk,
     input logic rst_n,
+    input logic core_id,
 
     uln_chan_fill_if.mem fill,
     uln_chan_fill_if.mem comb,
@@ -40,10 +40,10 @@ module uln_chan_mem
   logic comb_rd_bank_q;
   column_t bank_data[BANKS];
 
-  assign fill_rd_hit = fill.rd_en && (fill.core == 1'(CORE_ID));
-  assign fill_wr_hit = fill.wr_en && (fill.core == 1'(CORE_ID));
-  assign comb_rd_hit = comb.rd_en && (comb.core == 1'(CORE_ID));
-  assign comb_wr_hit = comb.wr_en && (comb.core == 1'(CORE_ID));
+  assign fill_rd_hit = fill.rd_en && (fill.core == core_id);
+  assign fill_wr_hit = fill.wr_en && (fill.core == core_id);
+  assign comb_rd_hit = comb.rd_en && (comb.core == core_id);
+  assign comb_wr_hit = comb.wr_en && (comb.core == core_id);
 
   // banks
   // the input path and the combiner work on different banks, and the bank being loaded is never

@@ -3,11 +3,11 @@ module uln_dec_core
   import uln_core_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter bit RETRY_EN = 1,
-    parameter int unsigned CORE_ID = 0
+    parameter bit RETRY_EN = 1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic core_id,
     uln_chan_fill_if.mem fill,
     uln_chan_fill_if.mem comb,
     uln_core_if.core ctl,
@@ -351,11 +351,11 @@ module uln_dec_core
   // channel banks
   uln_chan_mem #(
       .LANES(LANES),
-      .CORE_ID(CORE_ID),
       .CHAN_LATENCY(2)
   ) u_chan_mem (
       .clk(clk),
       .rst_n(rst_n),
+      .core_id(core_id),
       .fill(fill),
       .comb(comb),
       .rd_en(chan_rd_en),

@@ -105,6 +105,9 @@ module uln_top
 );
 
   localparam int unsigned NUM_CORES = DEC_CORES;
+  localparam int unsigned LOAD_FILL = 0;
+  localparam int unsigned LOAD_COMB = 1;
+  localparam int unsigned LOADS = 2;
   localparam int unsigned DATA_RD_CLIENTS = 4;
   localparam int unsigned DATA_WR_CLIENTS = 4;
 
@@ -133,10 +136,8 @@ module uln_top
   uln_fill_if fill ();
   uln_fill_if fill_rr ();
   uln_cb_if #(.LANES(LANES)) cb ();
-  uln_chan_fill_if #(.LANES(LANES)) bank ();
-  uln_chan_fill_if #(.LANES(LANES)) comb_bank ();
-  uln_chan_fill_if #(.LANES(LANES)) core_fill[NUM_CORES] ();
-  uln_chan_fill_if #(.LANES(LANES)) core_comb[NUM_CORES] ();
+  uln_chan_fill_if #(.LANES(LANES)) load[LOADS] ();
+  uln_chan_fill_if #(.LANES(LANES)) core_load[LOADS*NUM_CORES] ();
   uln_core_if #(.LANES(LANES)) core[NUM_CORES] ();
 
   uln_job_t slot_job[MAX_JOB_SLOTS];
@@ -357,7 +358,7 @@ module uln_top
         .rst_n(rst_n),
         .fill_in(fill),
         .fill_out(fill_rr),
-        .bank(comb_bank),
+        .bank(load[LOAD_COMB]),
         .harq_rd(harq_rd[0]),
         .harq_wr(harq_wr[0]),
         .slot_job(slot_job),
@@ -434,14 +435,14 @@ module uln_top
     assign fill.done_top_col = fill_rr.done_top_col;
     assign fill.done_written = fill_rr.done_written;
 
-    assign comb_bank.core = 1'b0;
-    assign comb_bank.rd_en = 1'b0;
-    assign comb_bank.rd_bank = 1'b0;
-    assign comb_bank.rd_col = '0;
-    assign comb_bank.wr_en = 1'b0;
-    assign comb_bank.wr_bank = 1'b0;
-    assign comb_bank.wr_col = '0;
-    assign comb_bank.wr_data = '0;
+    assign load[LOAD_COMB].core = 1'b0;
+    assign load[LOAD_COMB].rd_en = 1'b0;
+    assign load[LOAD_COMB].rd_bank = 1'b0;
+    assign load[LOAD_COMB].rd_col = '0;
+    assign load[LOAD_COMB].wr_en = 1'b0;
+    assign load[LOAD_COMB].wr_bank = 1'b0;
+    assign load[LOAD_COMB].wr_col = '0;
+    assign load[LOAD_COMB].wr_data = '0;
 
     assign harq_slot_error = '0;
     assign harq_slot_busy = '0;
@@ -481,58 +482,51 @@ module uln_top
       .cmd(fill_rr),
       .llr_rd(data_rd[RD_LLR]),
       .csi_rd(data_rd[RD_CSI]),
-      .bank(bank)
+      .bank(load[LOAD_FILL])
   );
 
   // decoder cores
   // both load ports fan out to every core, and a core returns zero read data unless it was addressed
   typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
 
-  column_t fill_rd_part[NUM_CORES];
-  column_t comb_rd_part[NUM_CORES];
+  column_t load_rd_part[LOADS][NUM_CORES];
 
-  for (genvar index = 0; index < NUM_CORES; index++) begin : g_core
-    assign core_fill[index].core = bank.core;
-    assign core_fill[index].rd_en = bank.rd_en;
-    assign core_fill[index].rd_bank = bank.rd_bank;
-    assign core_fill[index].rd_col = bank.rd_col;
-    assign core_fill[index].wr_en = bank.wr_en;
-    assign core_fill[index].wr_bank = bank.wr_bank;
-    assign core_fill[index].wr_col = bank.wr_col;
-    assign core_fill[index].wr_data = bank.wr_data;
-    assign fill_rd_part[index] = core_fill[index].rd_data;
+  for (genvar port = 0; port < LOADS; port++) begin : g_load
+    for (genvar index = 0; index < NUM_CORES; index++) begin : g_core
+      localparam int unsigned TARGET = port * NUM_CORES + index;
 
-    assign core_comb[index].core = comb_bank.core;
-    assign core_comb[index].rd_en = comb_bank.rd_en;
-    assign core_comb[index].rd_bank = comb_bank.rd_bank;
-    assign core_comb[index].rd_col = comb_bank.rd_col;
-    assign core_comb[index].wr_en = comb_bank.wr_en;
-    assign core_comb[index].wr_bank = comb_bank.wr_bank;
-    assign core_comb[index].wr_col = comb_bank.wr_col;
-    assign core_comb[index].wr_data = comb_bank.wr_data;
-    assign comb_rd_part[index] = core_comb[index].rd_data;
+      assign core_load[TARGET].core = load[port].core;
+      assign core_load[TARGET].rd_en = load[port].rd_en;
+      assign core_load[TARGET].rd_bank = load[port].rd_bank;
+      assign core_load[TARGET].rd_col = load[port].rd_col;
+      assign core_load[TARGET].wr_en = load[port].wr_en;
+      assign core_load[TARGET].wr_bank = load[port].wr_bank;
+      assign core_load[TARGET].wr_col = load[port].wr_col;
+      assign core_load[TARGET].wr_data = load[port].wr_data;
+      assign load_rd_part[port][index] = core_load[TARGET].rd_data;
+    end
 
-    uln_dec_core #(
-        .LANES(LANES),
-        .RETRY_EN(RETRY_EN),
-        .CORE_ID(index)
-    ) u_core (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .fill (core_fill[index]),
-        .comb (core_comb[index]),
-        .ctl  (core[index]),
-        .kill (kill)
-    );
+    always_comb begin
+      load[port].rd_data = '0;
+      for (int index = 0; index < NUM_CORES; index++) begin
+        load[port].rd_data = load[port].rd_data | load_rd_part[port][index];
+      end
+    end
   end
 
-  always_comb begin
-    bank.rd_data = '0;
-    comb_bank.rd_data = '0;
-    for (int index = 0; index < NUM_CORES; index++) begin
-      bank.rd_data = bank.rd_data | fill_rd_part[index];
-      comb_bank.rd_data = comb_bank.rd_data | comb_rd_part[index];
-    end
+  for (genvar index = 0; index < NUM_CORES; index++) begin : g_core
+    uln_dec_core #(
+        .LANES(LANES),
+        .RETRY_EN(RETRY_EN)
+    ) u_core (
+        .clk(clk),
+        .rst_n(rst_n),
+        .core_id(1'(index)),
+        .fill(core_load[LOAD_FILL*NUM_CORES+index]),
+        .comb(core_load[LOAD_COMB*NUM_CORES+index]),
+        .ctl(core[index]),
+        .kill(kill)
+    );
   end
 
   // concatenation, payload and reports

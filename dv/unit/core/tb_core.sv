@@ -45,11 +45,11 @@ module tb_core
 
   uln_dec_core #(
       .LANES(LANES),
-      .RETRY_EN(1),
-      .CORE_ID(0)
+      .RETRY_EN(1)
   ) dut (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
+      .core_id(1'b0),
       .fill (fill),
       .comb (comb),
       .ctl  (ctl),

@@ -110,11 +110,11 @@ module datapath_chan_bench
 
     uln_chan_mem #(
         .LANES(LANES),
-        .CORE_ID(core),
         .CHAN_LATENCY(CHAN_LATENCY)
     ) u_dut (
         .clk(clk),
         .rst_n(rst_n),
+        .core_id(1'(core)),
         .fill(fill.mem),
         .comb(comb.mem),
         .rd_en(rd_en),

@@ -206,11 +206,11 @@ module tb_harq_unit;
     assign comb_rd_part[index] = core_comb[index].rd_data;
 
     uln_chan_mem #(
-        .LANES  (LANES),
-        .CORE_ID(index)
+        .LANES(LANES)
     ) u_chan (
         .clk(clk),
         .rst_n(rst_n),
+        .core_id(1'(index)),
         .fill(core_fill[index]),
         .comb(core_comb[index]),
         .rd_en(1'b0),
