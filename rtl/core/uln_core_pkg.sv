@@ -108,11 +108,6 @@ package uln_core_pkg;
     return bg2 ? BG2_READ_EDGE[BG2_EDGE_W'(index)] : BG1_READ_EDGE[index];
   endfunction
 
-  function automatic logic [EDGE_W-1:0] rom_write_edge(input logic bg2,
-                                                       input logic [READ_INDEX_W-1:0] index);
-    return bg2 ? BG2_WRITE_EDGE[BG2_EDGE_W'(index)] : BG1_WRITE_EDGE[index];
-  endfunction
-
   function automatic logic [READ_INDEX_W-1:0] rom_edge_write_index(
       input logic bg2, input logic [EDGE_W-1:0] edge_id);
     return bg2 ? BG2_EDGE_WRITE_INDEX[BG2_EDGE_W'(edge_id)] : BG1_EDGE_WRITE_INDEX[edge_id];
