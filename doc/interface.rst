@@ -141,6 +141,13 @@ first cycle with ``rst_n`` high the register file accepts accesses and
 returns reset values. No job state survives a reset, and nothing the block
 does depends on memory contents from before a job is fetched.
 
+The AXI4-Lite ready and valid outputs are gated by ``rst_n`` without a
+register between, so they are low from the first reset cycle. ``rst_n`` must
+therefore be driven by the last flop of a reset synchronizer clocked by
+``clk``, with at most 200 ps from that flop's clock edge to the ``rst_n``
+port at the slow corner. ``syn/constraint.sdc`` times the port with that
+input delay.
+
 Because a burst cut short by reset cannot be completed, ``rst_n`` is also
 the ARESETn of the three AXI interfaces, and the integrator must reset the
 attached interconnect ports with it. A planned reset is preceded by a

@@ -17,3 +17,13 @@ set_output_delay -clock clk -min $io_min $data_outputs
 # port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs
+
+# reset
+# rst_n comes straight from the last flop of the SoC's reset synchronizer on clk, so it arrives
+# after that flop's clock-to-out (about 100 ps at the slow corner) and up to 100 ps of routing
+# instead of the interconnect budget above. The AXI-Lite ready and valid outputs are gated by it,
+# which makes this the budget of the reset-to-output paths.
+set reset_max 200
+set reset_min 40
+set_input_delay -clock clk -max $reset_max [get_ports rst_n]
+set_input_delay -clock clk -min $reset_min [get_ports rst_n]

@@ -1,14 +1,26 @@
 # timing part of the synthesis reports, sourced after the design, the SDC and $out are set up
 
 # reset paths
-# rst_n has no buffer tree before placement, so its paths are listed on their own and then left out.
-puts $out "\n== reset paths before placement (rst_n unbuffered)"
-set reset_paths [find_timing_paths -from [get_ports rst_n] -path_delay max -corner WC]
+# rst_n has no buffer tree before placement, so its paths to registers and macros are listed on
+# their own and then left out. Its paths to output ports stay in the figures below, timed with the
+# input delay the SDC gives rst_n.
+set reset_sinks [concat [all_registers -data_pins] [get_pins -quiet -of_objects \
+  [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] -filter "direction == input"]]
+puts $out "\n== reset paths to registers before placement (rst_n unbuffered, left out below)"
+set reset_paths [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
+  -corner WC]
 foreach path_end $reset_paths {
   puts $out [format "worst rst_n slack %.1f ps to %s" [get_property $path_end slack] \
     [get_full_name [get_property $path_end endpoint]]]
 }
-set_false_path -from [get_ports rst_n]
+puts $out "\n== reset paths to outputs (timed below)"
+set reset_paths [find_timing_paths -from [get_ports rst_n] -to [all_outputs] -path_delay max \
+  -corner WC -group_path_count 8 -endpoint_path_count 1]
+foreach path_end $reset_paths {
+  puts $out [format "rst_n slack %.1f ps to %s" [get_property $path_end slack] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+set_false_path -from [get_ports rst_n] -to $reset_sinks
 
 # setup at the slow corner
 puts $out "\n== setup, corner WC, clock period [format %.0f [get_property [get_clocks clk] period]] ps"
