@@ -390,6 +390,9 @@ module uln_dec_core
       .out_ready(sched_ready)
   );
 
+  // The issue sees the update before the stop gates it, which keeps the stop off the path to the
+  // read enables. Once the stop is set the issue fires nothing, and the flush clears what the
+  // blocked writes did to its scoreboard.
   uln_core_issue #(
       .LANES(LANES)
   ) u_issue (
@@ -420,7 +423,7 @@ module uln_dec_core
       .info_wr_en(info_wr_en),
       .info_wr_index(info_wr_index),
       .info_wr_data(info_wr_data),
-      .wr_valid(wr_en),
+      .wr_valid(upd_valid),
       .wr_col(upd_tag.col),
       .wr_edge(upd_tag.edge_id),
       .wr_app(upd_app),
