@@ -21,6 +21,10 @@ module uln_datapath_chk_chan
     input logic comb_rd_bank,
     input logic comb_wr_en,
     input logic comb_wr_bank,
+    input logic fill_wq_valid,
+    input logic fill_wq_bank,
+    input logic comb_wq_valid,
+    input logic comb_wq_bank,
     input logic rd_en,
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
@@ -48,6 +52,12 @@ module uln_datapath_chk_chan
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fill_wr_hit && rd_en && (fill_wr_bank == rd_bank)));
 
+  // the registered writes land a cycle after the port write
+  a_bank_landing_while_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rd_en && ((fill_wq_valid && fill_wq_bank == rd_bank)
+                  || (comb_wq_valid && comb_wq_bank == rd_bank))));
+
   // the input path and the combiner never meet on one bank
   logic comb_rd_hit;
   logic comb_wr_hit;
@@ -64,6 +74,8 @@ module uln_datapath_chk_chan
     if (fill_wr_hit) fill_banks[fill_wr_bank] = 1'b1;
     if (comb_rd_hit) comb_banks[comb_rd_bank] = 1'b1;
     if (comb_wr_hit) comb_banks[comb_wr_bank] = 1'b1;
+    if (fill_wq_valid) fill_banks[fill_wq_bank] = 1'b1;
+    if (comb_wq_valid) comb_banks[comb_wq_bank] = 1'b1;
   end
 
   a_fill_comb_clash :

@@ -45,6 +45,42 @@ module uln_chan_mem
   assign comb_rd_hit = comb.rd_en && (comb.core == core_id);
   assign comb_wr_hit = comb.wr_en && (comb.core == core_id);
 
+  // registered write ports
+  // Each load port's write is registered ahead of the bank write mux, so the bank select reaches
+  // its write muxes from a flop. The write then lands a cycle late, and a read of that column in
+  // the landing cycle returns the registered word because the ram still holds the old one.
+  logic fill_wq_valid;
+  logic fill_wq_bank;
+  logic [COL_W-1:0] fill_wq_col;
+  column_t fill_wq_data;
+  logic comb_wq_valid;
+  logic comb_wq_bank;
+  logic [COL_W-1:0] comb_wq_col;
+  column_t comb_wq_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_wq_valid <= 1'b0;
+      comb_wq_valid <= 1'b0;
+    end else begin
+      fill_wq_valid <= fill_wr_hit;
+      comb_wq_valid <= comb_wr_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_wr_hit) begin
+      fill_wq_bank <= fill.wr_bank;
+      fill_wq_col  <= fill.wr_col;
+      fill_wq_data <= fill.wr_data;
+    end
+    if (comb_wr_hit) begin
+      comb_wq_bank <= comb.wr_bank;
+      comb_wq_col  <= comb.wr_col;
+      comb_wq_data <= comb.wr_data;
+    end
+  end
+
   // banks
   // the input path and the combiner work on different banks, and the bank being loaded is never
   // decoded; a clash on one bank is flagged by the checker, and the fill side then wins
@@ -59,8 +95,8 @@ module uln_chan_mem
     assign fill_rd = fill_rd_hit && (fill.rd_bank == 1'(bank));
     assign comb_rd = comb_rd_hit && (comb.rd_bank == 1'(bank));
     assign dec_rd  = rd_en && rd_written && (rd_bank == 1'(bank));
-    assign fill_wr = fill_wr_hit && (fill.wr_bank == 1'(bank));
-    assign comb_wr = comb_wr_hit && (comb.wr_bank == 1'(bank));
+    assign fill_wr = fill_wq_valid && (fill_wq_bank == 1'(bank));
+    assign comb_wr = comb_wq_valid && (comb_wq_bank == 1'(bank));
 
     always_comb begin
       if (fill_rd) begin
@@ -81,12 +117,17 @@ module uln_chan_mem
         .rd_addr(rd_addr),
         .rd_data(bank_data[bank]),
         .wr_en(fill_wr || comb_wr),
-        .wr_addr(fill_wr ? fill.wr_col : comb.wr_col),
-        .wr_data(fill_wr ? fill.wr_data : comb.wr_data)
+        .wr_addr(fill_wr ? fill_wq_col : comb_wq_col),
+        .wr_data(fill_wr ? fill_wq_data : comb_wq_data)
     );
   end
 
-  // load-side read return
+  // load-side read return, with the word landing in the read cycle forwarded
+  logic fill_fwd;
+  logic comb_fwd;
+  column_t fill_fwd_data;
+  column_t comb_fwd_data;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_rd_pending <= 1'b0;
@@ -100,14 +141,36 @@ module uln_chan_mem
   always_ff @(posedge clk) begin
     if (fill_rd_hit) begin
       fill_rd_bank_q <= fill.rd_bank;
+      fill_fwd <= fill_wq_valid && (fill_wq_bank == fill.rd_bank) && (fill_wq_col == fill.rd_col);
     end
     if (comb_rd_hit) begin
       comb_rd_bank_q <= comb.rd_bank;
+      comb_fwd <= comb_wq_valid && (comb_wq_bank == comb.rd_bank) && (comb_wq_col == comb.rd_col);
+    end
+    if (fill_wq_valid) begin
+      fill_fwd_data <= fill_wq_data;
+    end
+    if (comb_wq_valid) begin
+      comb_fwd_data <= comb_wq_data;
     end
   end
 
-  assign fill.rd_data = fill_rd_pending ? bank_data[fill_rd_bank_q] : '0;
-  assign comb.rd_data = comb_rd_pending ? bank_data[comb_rd_bank_q] : '0;
+  always_comb begin
+    if (!fill_rd_pending) begin
+      fill.rd_data = '0;
+    end else if (fill_fwd) begin
+      fill.rd_data = fill_fwd_data;
+    end else begin
+      fill.rd_data = bank_data[fill_rd_bank_q];
+    end
+    if (!comb_rd_pending) begin
+      comb.rd_data = '0;
+    end else if (comb_fwd) begin
+      comb.rd_data = comb_fwd_data;
+    end else begin
+      comb.rd_data = bank_data[comb_rd_bank_q];
+    end
+  end
 
   // filler and written masks
   logic dec_pending;
