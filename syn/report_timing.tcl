@@ -4,8 +4,9 @@
 # rst_n has no buffer tree before placement, so its paths to registers and macros are listed on
 # their own and then left out. Its paths to output ports stay in the figures below, timed with the
 # input delay the SDC gives rst_n.
-set reset_sinks [concat [all_registers -data_pins] [get_pins -quiet -of_objects \
-  [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] -filter "direction == input"]]
+set macro_inputs [get_pins -quiet -of_objects [get_cells -quiet -hierarchical \
+  -filter "ref_name =~ fake*"] -filter "direction == input && is_register_clock == false"]
+set reset_sinks [concat [all_registers -data_pins] $macro_inputs]
 puts $out "\n== reset paths to registers before placement (rst_n unbuffered, left out below)"
 set reset_paths [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
   -corner WC]
