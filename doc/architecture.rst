@@ -95,6 +95,16 @@ by the input path, the combiner and the core, which never address the same
 bank at the same time. The bound checker flags a clash, and the fill side
 wins it.
 
+Both cores are instances of one module. The core number is the ``core_id``
+input, tied at the top, so the two instances differ only in a constant and
+one core netlist serves both. A load-port write is registered inside the
+core ahead of the bank write mux and reaches the RAM one cycle after the
+port write. A load-port read of the column whose write lands in that cycle
+returns the registered word, so the read-modify-write of the input path and
+of the combiner sees the same data as with an immediate write. The checker
+also refuses a landing write that meets a decoder read or the other load
+port on the same bank.
+
 The sequencer keeps the state of all four banks (free, filling, full,
 decoding). A block goes to a core with both banks free if there is one,
 otherwise to a core with one free bank, and ties are broken in turn. Each
@@ -521,7 +531,11 @@ in the same cycle, when the written value is forwarded to the shifter input.
 The termination unit forms, per drained layer, the parity of the written hard
 decisions and whether any of them changed against the read-time hard decision
 in the Q buffer, and keeps the counter of consecutive good layers. The stop
-decision for a layer takes effect before the next layer writes. After a stop,
+decision for a layer takes effect before the next layer writes. The
+registered stop gates the write port and squashes the issue in the same
+cycle. The issue's scoreboard and write forwarding take the update ahead of
+that gate, which keeps the stop off the path to the read enables, and the
+flush clears what the blocked writes left in the scoreboard. After a stop,
 the rest of an open layer is read without effect and dropped, so the
 scoreboard, the Q buffer and the result queue are empty when the unload
 starts. The unload reads the information columns through the shifter with the
