@@ -24,6 +24,9 @@ module uln_core_chk
     input logic [COL_W-1:0] fired_col,
     input logic fired_app_read,
     input logic [MAX_COLS-1:0] pending,
+    input logic cand_valid,
+    input logic [COL_W-1:0] cand_col,
+    input logic cand_pending,
     input logic [$clog2(Q_SLOTS + 1)-1:0] free_count,
     input logic [$clog2(RESULT_DEPTH + 1)-1:0] credits,
     input logic sched_push,
@@ -66,6 +69,11 @@ module uln_core_chk
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       fired && fired_app_read |-> !pending[fired_col] || (wr_en && wr_col == fired_col));
+
+  // the early scoreboard lookup agrees with the scoreboard
+  a_cand_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid |-> cand_pending == pending[cand_col]);
 
   a_pending_write :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> pending[wr_col]);

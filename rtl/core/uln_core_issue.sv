@@ -83,6 +83,8 @@ module uln_core_issue
   logic closing;
   logic forward;
   logic hazard;
+  logic cand_pending;
+  logic pre_forward;
 
   logic [Q_SLOT_W-1:0] free_list[Q_SLOTS];
   logic [Q_SLOT_W-1:0] free_head;
@@ -92,7 +94,7 @@ module uln_core_issue
 
   // candidate and the entry behind it
   assign forward = wr_valid && (wr_col == cand.col);
-  assign hazard = pending[cand.col] && !forward;
+  assign hazard = cand_pending && !forward;
   assign fire = cand_valid && !halt && !squash && !(halt_at_layer && cand.first) && !hazard
       && (free_count != '0) && !(cand.first && credits == '0);
 
@@ -155,6 +157,20 @@ module uln_core_issue
       if (fire) begin
         pending[cand.col] <= 1'b1;
       end
+    end
+  end
+
+  // The candidate's scoreboard bit is looked up a cycle early, for the entry behind it and for the
+  // candidate itself, so the column select of the scoreboard stays off the path to the read enables.
+  assign pre_forward = wr_valid && (wr_col == pre.col);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cand_pending <= 1'b0;
+    end else if (cand_load) begin
+      cand_pending <= (pending[pre.col] && !pre_forward) || (fire && cand.col == pre.col);
+    end else begin
+      cand_pending <= pending[cand.col] && !forward;
     end
   end
 
