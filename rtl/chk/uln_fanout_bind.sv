@@ -4,10 +4,10 @@ bind uln_top uln_fanout_chk #(
 ) u_fanout_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .fill_rd_en(bank.rd_en),
-    .fill_core(bank.core),
-    .fill_part(fill_rd_part),
-    .comb_rd_en(comb_bank.rd_en),
-    .comb_core(comb_bank.core),
-    .comb_part(comb_rd_part)
+    .fill_rd_en(load[LOAD_FILL].rd_en),
+    .fill_core(load[LOAD_FILL].core),
+    .fill_part(load_rd_part[LOAD_FILL]),
+    .comb_rd_en(load[LOAD_COMB].rd_en),
+    .comb_core(load[LOAD_COMB].core),
+    .comb_part(load_rd_part[LOAD_COMB])
 );
