@@ -75,9 +75,10 @@ flow image is missing, and runs the command.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
 | `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds; see `doc/testplan.rst` |
 | `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
-| `make synth` | OpenROAD flow synthesis of the full default build on ASAP7, timed at the slow corner (see the known issues) |
-| `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes, the build `make pnr` will place |
+| `make synth` | the full default build on ASAP7 at the slow corner: the 384-lane core and the top without cores are synthesized in the OpenROAD flow, and OpenSTA links the two netlists into `uln_top` with no black box left |
+| `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, the build `make pnr` will place |
 | `make synth-top-rest` | the full top with both cores as black boxes, timed in OpenSTA |
+| `make synth-flat` | the full default build synthesized flat in one run, which has not completed on a 24 GB machine |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
 | `make fer`, `make harq-gain` | model-level error-rate figures (outside CI) |
@@ -109,7 +110,9 @@ The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
 384 lanes, and a bare build without encoder and combiner at 32 lanes. `make
 synth` and `make synth-core` share `syn/config.mk` and `syn/constraint.sdc`
-(one 450 MHz clock). `make pnr` is planned to place and route one decoder
+(one 450 MHz clock). Both cores are one module with the core number as a
+tied input, which is what lets one core netlist stand for both in `make
+synth`. `make pnr` is planned to place and route one decoder
 core at a reduced lane count from the same files, through the flat-port
 wrapper `uln_core_top`, and does not exist yet.
 
@@ -185,23 +188,31 @@ the reset values of OFFSET_BG1 and OFFSET_BG2.
 Each line is a missing feature, a failing or missing test, a missed target
 or a weakness, with its reason.
 
-- `make synth` has not completed on the full two-core build, and no
-  384-lane core has been synthesized: the full build was stopped after 13
-  minutes of reading the design, and a 384-lane core exceeded a 6 GB memory
-  cap in Yosys after 31 minutes. The best figures are the 192-lane core
-  (+47 ps) and the top without cores (+700 ps) above. A 384-lane core is
-  estimated from those at 560,000 to 610,000 cells, which is not a
-  measurement.
-- The 192-lane core's worst path runs from the termination unit's stop
+- `make synth` has not completed on the full two-core build. A flat build
+  of both 384-lane cores and the rest does not fit a 24 GB machine (the full
+  build was stopped after 13 minutes of reading the design, and a 384-lane
+  core alone exceeded a 6 GB cap after 31 minutes), so `make synth` now
+  synthesizes the 384-lane core and the top without cores on their own and
+  links the two netlists in OpenSTA. The link has been checked only on an
+  8-lane core netlist and a hand-written top, not yet on the full build.
+- `rtl/top/uln_top.sv` ties the new `core_id` input of each core, but the
+  flat-port wrapper `rtl/top/uln_core_top.sv` still sets the removed CORE_ID
+  parameter, so `make synth-core` and `make synth` fail to elaborate until it
+  ties `core_id` to 0 instead.
+- The 192-lane core's worst path ran from the termination unit's stop
   decision to the read enables of the APP and channel RAMs (+47 ps, fanouts
-  of 43, 57 and 27 before buffering), and the channel bank write select fans
-  out to every write mux of a bank (+210 ps at 192 lanes). Both are likely to
-  fail at 384 lanes. Registering the stop before it gates issue and
-  registering the bank write ports are the planned fixes.
-- `rst_n` reaches `s_axil_bvalid` and the other AXI-Lite ready and valid
-  outputs through a gate, because those outputs are held low while reset is
-  asserted. Before placement that input-to-output path shows -475 ps on the
-  unbuffered reset net.
+  of 43, 57 and 27 before buffering), and the channel bank write select fanned
+  out to every write mux of a bank (+210 ps at 192 lanes). The issue now takes
+  the update ahead of the stop gate and looks up the candidate's scoreboard
+  bit a cycle early, and the bank write ports are registered, but no core
+  with these changes has been synthesized, so their effect is not measured.
+- The AXI-Lite ready and valid outputs are still gated by `rst_n`, so they
+  are low from the first reset cycle. `syn/constraint.sdc` gives `rst_n` an
+  input delay of 200 ps, which holds only if the SoC drives it straight from
+  its reset synchronizer flop as the reset section of the interface
+  specification requires. Before placement the reset-to-output path showed
+  -475 to -656 ps with the 889 ps data-input budget, and it has not been
+  timed with the new delay.
 - `make pnr` does not exist yet. Hold and the fast corner are not checked.
 - Filling a bank and running the HARQ pass in series takes 1,480 cycles at
   the top level at Zc 384 and E_r = 64,000 (`make run-tb_fill_harq`, quiet
