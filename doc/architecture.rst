@@ -571,3 +571,63 @@ Cycle budget
 The generator's pipeline model assumes the leaf latencies as instantiated:
 channel read 2 cycles, shifter 2 stages, minimum search 2 and update 2
 cycles. Changing any of them requires regenerating the code table.
+
+Core size
+---------
+
+A 384-lane core synthesizes to 597,694 cells and 488 RAM macros, 167,143 um2
+before placement (``make synth-core SYN_CORE_LANES=384``, RTL before the
+registered bank writes and the early scoreboard lookup). Nearly all of it
+scales with the lane count. The blocks are listed largest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Made of
+   * - minimum search (``u_min``)
+     - 167,853
+     - 22,010
+     - per lane the old-message subtraction, saturation, min1, min2, index and sign tracking with the offset, over two pipeline stages
+   * - shifter (``u_shifter``)
+     - 134,355
+     - 15,384
+     - nine barrel levels in each direction on 384 x 9 bits, the input register and the lane select
+   * - drain (``u_drain``)
+     - 122,219
+     - 30,038
+     - the update stage for 384 lanes and the four latched results, which map to 134 register-file macros of 32 x 46
+   * - channel banks (``u_chan_mem``)
+     - 57,667
+     - 32,892
+     - 96 macros (two banks of 48 of 128 x 64), filler and written masks, the read return muxes and the output register
+   * - issue (``u_issue``)
+     - 48,751
+     - 6,834
+     - the forwarded APP and sign words, the shifter input select, the old-message pipeline, scoreboard, free list and candidate registers
+   * - layer scheduler (``u_sched``)
+     - 23,928
+     - 3,189
+     - the code table lookups and the read-order pipeline, which do not depend on the lane count
+   * - CB CRC (``u_crc``)
+     - 16,288
+     - 2,093
+     - the CRC update over a 384-bit column per cycle for each selectable polynomial
+   * - block control
+     - 10,092
+     - 1,062
+     - block parameters, the lane mask, states and the shifter input select
+   * - unload (``u_unload``)
+     - 9,212
+     - 1,986
+     - per-column rotations and the result buffer of 22 columns in 9 macros
+   * - termination (``u_term``)
+     - 5,594
+     - 784
+     - per-lane parity and change registers and their masked reductions
+   * - APP, check-message, Q, sign and edge RAMs
+     - 1,735
+     - 50,871
+     - 54, 90, 84, 18 and 3 macros, and the row select of the sign and edge RAMs

@@ -169,6 +169,7 @@ wrapper `uln_core_top`, and does not exist yet.
 | Input path, Zc 384, E = 64,000, Qm 2 or 8 | 1,153 cycles per block | under half a block time | `make run-rr_unit` |
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
+| Synthesis, one core at 384 lanes, from the RTL before the issue, scoreboard and bank-write changes of the known issues, slow corner, data pins | 597,694 cells, 488 macros, 167,143 um2; worst slack -1,488 ps, TNS -1,447,782 ps over the 100,000 worst endpoints; 1 h 48 min, 5.5 GB peak | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=384` |
 | Synthesis, full top with both cores as black boxes, LANES 384 | 698,392 cells, 126,111 um2, worst slack +700 ps on data pins | no negative slack at 450 MHz | `make synth-top-rest` |
 | Line and branch coverage of the RTL by 48 top-level tests (the 384-lane two-core, HARQ multi-block and encoder tests not included) | 92.3 percent of lines, 91.4 percent of branches; by unit, lines 86.4 (fe) to 98.5 (dma) percent, branches 86.6 (seg) to 95.3 (rr) percent; 13 of 13 cover properties hit | 90 percent | `make coverage` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
@@ -190,22 +191,32 @@ or a weakness, with its reason.
 
 - `make synth` has not completed on the full two-core build. A flat build
   of both 384-lane cores and the rest does not fit a 24 GB machine (the full
-  build was stopped after 13 minutes of reading the design, and a 384-lane
-  core alone exceeded a 6 GB cap after 31 minutes), so `make synth` now
-  synthesizes the 384-lane core and the top without cores on their own and
-  links the two netlists in OpenSTA. The link has been checked only on an
+  build was stopped after 13 minutes of reading the design), so `make synth`
+  now synthesizes the 384-lane core and the top without cores on their own
+  and links the two netlists in OpenSTA. The link has been run only on an
   8-lane core netlist and a hand-written top, not yet on the full build.
+- The 384-lane core misses 450 MHz before placement: worst slack -1,488 ps
+  (`make synth-core SYN_CORE_LANES=384`, from the RTL before the changes
+  below). This is the best figure after this run and two earlier ones that
+  exceeded a 6 GB memory cap. The failing paths end at RAM macro control
+  pins driven through nets of 54 to 134 macro pins that are not buffered
+  before placement, each costing about 0.9 to 1 ns. The worst runs from the
+  termination unit's stop through the stop-gated write enable (67 loads) and
+  the issue (102 loads) to the APP RAM read enable (54 macros). The drain's
+  result RAM read enable fails at -957 ps straight from its flop, because the
+  four latched results of 6,144 bits map to 134 register-file macros. The
+  sign RAM read enable fails at -871 ps. Registering each macro column's
+  controls inside the RAM wrapper and keeping the latched results in flops
+  are not done.
 - `rtl/top/uln_top.sv` ties the new `core_id` input of each core, but the
   flat-port wrapper `rtl/top/uln_core_top.sv` still sets the removed CORE_ID
   parameter, so `make synth-core` and `make synth` fail to elaborate until it
   ties `core_id` to 0 instead.
-- The 192-lane core's worst path ran from the termination unit's stop
-  decision to the read enables of the APP and channel RAMs (+47 ps, fanouts
-  of 43, 57 and 27 before buffering), and the channel bank write select fanned
-  out to every write mux of a bank (+210 ps at 192 lanes). The issue now takes
-  the update ahead of the stop gate and looks up the candidate's scoreboard
-  bit a cycle early, and the bank write ports are registered, but no core
-  with these changes has been synthesized, so their effect is not measured.
+- The issue now takes the update ahead of the stop gate and looks up the
+  candidate's scoreboard bit a cycle early, which takes the stop-gated write
+  enable and the scoreboard select off the worst path above, and the channel
+  bank write ports are registered (+210 ps at 192 lanes before). No core with
+  these changes has been synthesized yet, so their effect is not measured.
 - The AXI-Lite ready and valid outputs are still gated by `rst_n`, so they
   are low from the first reset cycle. `syn/constraint.sdc` gives `rst_n` an
   input delay of 200 ps, which holds only if the SoC drives it straight from
