@@ -577,7 +577,8 @@ Core size
 
 A 384-lane core synthesizes to 597,694 cells and 488 RAM macros, 167,143 um2
 before placement (``make synth-core SYN_CORE_LANES=384``, RTL before the
-registered bank writes and the early scoreboard lookup). Nearly all of it
+registered bank writes, the early scoreboard lookup and the latched results
+in flops). Nearly all of it
 scales with the lane count. The blocks are listed largest first.
 
 .. list-table::
@@ -598,7 +599,7 @@ scales with the lane count. The blocks are listed largest first.
    * - drain (``u_drain``)
      - 122,219
      - 30,038
-     - the update stage for 384 lanes and the four latched results, which map to 134 register-file macros of 32 x 46
+     - the update stage for 384 lanes and the four latched results, which were 134 register-file macros of 32 x 46 in that run and are flops since
    * - channel banks (``u_chan_mem``)
      - 57,667
      - 32,892

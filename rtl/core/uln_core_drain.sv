@@ -214,18 +214,22 @@ module uln_core_drain
   assign res_take = d3_valid && d3_pos.first;
   assign credit_return = res_take;
 
-  uln_ram_1r1w #(
-      .WIDTH($bits(result_t)),
-      .DEPTH(RESULT_DEPTH)
-  ) u_result_ram (
-      .clk(clk),
-      .rd_en(d2_valid && d2_pos.first),
-      .rd_addr(res_rd_ptr),
-      .rd_data(res_ram_data),
-      .wr_en(res_valid),
-      .wr_addr(res_wr_ptr),
-      .wr_data(res_in)
-  );
+  // The few latched results are kept in flops. Behind the RAM wrapper a full-width result would
+  // map to a register-file macro per 46 bits, whose shared read enable cannot be met at 384 lanes.
+  result_t res_store[RESULT_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (res_valid) begin
+      res_store[res_wr_ptr] <= res_in;
+    end
+  end
+
+  // a read of the entry being written returns the old one
+  always_ff @(posedge clk) begin
+    if (d2_valid && d2_pos.first) begin
+      res_ram_data <= res_store[res_rd_ptr];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -206,16 +206,16 @@ or a weakness, with its reason.
   result RAM read enable fails at -957 ps straight from its flop, because the
   four latched results of 6,144 bits map to 134 register-file macros. The
   sign RAM read enable fails at -871 ps. Registering each macro column's
-  controls inside the RAM wrapper and keeping the latched results in flops
-  are not done.
+  controls inside the RAM wrapper is not done.
 - `rtl/top/uln_top.sv` ties the new `core_id` input of each core, but the
   flat-port wrapper `rtl/top/uln_core_top.sv` still sets the removed CORE_ID
   parameter, so `make synth-core` and `make synth` fail to elaborate until it
   ties `core_id` to 0 instead.
 - The issue now takes the update ahead of the stop gate and looks up the
   candidate's scoreboard bit a cycle early, which takes the stop-gated write
-  enable and the scoreboard select off the worst path above, and the channel
-  bank write ports are registered (+210 ps at 192 lanes before). No core with
+  enable and the scoreboard select off the worst path above, the channel bank
+  write ports are registered (+210 ps at 192 lanes before), and the drain
+  keeps its four latched results in flops instead of 134 macros. No core with
   these changes has been synthesized yet, so their effect is not measured.
 - The AXI-Lite ready and valid outputs are still gated by `rst_n`, so they
   are low from the first reset cycle. `syn/constraint.sdc` gives `rst_n` an
