@@ -50,10 +50,10 @@ module tb_core
       .clk(clk),
       .rst_n(rst_n),
       .core_id(1'b0),
-      .fill (fill),
-      .comb (comb),
-      .ctl  (ctl),
-      .kill (kill)
+      .fill(fill),
+      .comb(comb),
+      .ctl(ctl),
+      .kill(kill)
   );
 
   // combine port idle in this bench
