@@ -281,10 +281,19 @@ module datapath_chan_bench
     load_all_columns();
 
     for (int unsigned step = 0; step < RANDOM_CYCLES; step++) begin
+      bit fill_read;
+      bit fill_write;
+      bit [CORES-1:0] decoder_read;
+      fill_read = ($urandom_range(2) != 0);
+      fill_write = ($urandom_range(2) != 0);
+      decoder_read = CORES'($urandom);
+      // the last load write to a bank lands a cycle after its port write, so the decoder reads
+      // the bank handed to it from the cycle after
       if (step % SWAP_PERIOD == SWAP_PERIOD - 1) begin
         fill_bank[step/SWAP_PERIOD%CORES] ^= 1'b1;
+        decoder_read[step/SWAP_PERIOD%CORES] = 1'b0;
       end
-      drive_cycle($urandom_range(2) != 0, $urandom_range(2) != 0, CORES'($urandom));
+      drive_cycle(fill_read, fill_write, decoder_read);
     end
     @(posedge clk);
     fill_rd_en <= 1'b0;
