@@ -95,6 +95,16 @@ by the input path, the combiner and the core, which never address the same
 bank at the same time. The bound checker flags a clash, and the fill side
 wins it.
 
+Both cores are instances of one module. The core number is the ``core_id``
+input, tied at the top, so the two instances differ only in a constant and
+one core netlist serves both. A load-port write is registered inside the
+core ahead of the bank write mux and reaches the RAM one cycle after the
+port write. A load-port read of the column whose write lands in that cycle
+returns the registered word, so the read-modify-write of the input path and
+of the combiner sees the same data as with an immediate write. The checker
+also refuses a landing write that meets a decoder read or the other load
+port on the same bank.
+
 The sequencer keeps the state of all four banks (free, filling, full,
 decoding). A block goes to a core with both banks free if there is one,
 otherwise to a core with one free bank, and ties are broken in turn. Each
@@ -551,7 +561,11 @@ in the same cycle, when the written value is forwarded to the shifter input.
 The termination unit forms, per drained layer, the parity of the written hard
 decisions and whether any of them changed against the read-time hard decision
 in the Q buffer, and keeps the counter of consecutive good layers. The stop
-decision for a layer takes effect before the next layer writes. After a stop,
+decision for a layer takes effect before the next layer writes. The
+registered stop gates the write port and squashes the issue in the same
+cycle. The issue's scoreboard and write forwarding take the update ahead of
+that gate, which keeps the stop off the path to the read enables, and the
+flush clears what the blocked writes left in the scoreboard. After a stop,
 the rest of an open layer is read without effect and dropped, so the
 scoreboard, the Q buffer and the result queue are empty when the unload
 starts. The unload reads the information columns through the shifter with the
@@ -587,6 +601,67 @@ Cycle budget
 The generator's pipeline model assumes the leaf latencies as instantiated:
 channel read 2 cycles, shifter 2 stages, minimum search 2 and update 2
 cycles. Changing any of them requires regenerating the code table.
+
+Core size
+---------
+
+A 384-lane core synthesizes to 597,694 cells and 488 RAM macros, 167,143 um2
+before placement (``make synth-core SYN_CORE_LANES=384``, RTL before the
+registered bank writes, the early scoreboard lookup and the latched results
+in flops). Nearly all of it
+scales with the lane count. The blocks are listed largest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Made of
+   * - minimum search (``u_min``)
+     - 167,853
+     - 22,010
+     - per lane the old-message subtraction, saturation, min1, min2, index and sign tracking with the offset, over two pipeline stages
+   * - shifter (``u_shifter``)
+     - 134,355
+     - 15,384
+     - nine barrel levels in each direction on 384 x 9 bits, the input register and the lane select
+   * - drain (``u_drain``)
+     - 122,219
+     - 30,038
+     - the update stage for 384 lanes and the four latched results, which were 134 register-file macros of 32 x 46 in that run and are flops since
+   * - channel banks (``u_chan_mem``)
+     - 57,667
+     - 32,892
+     - 96 macros (two banks of 48 of 128 x 64), filler and written masks, the read return muxes and the output register
+   * - issue (``u_issue``)
+     - 48,751
+     - 6,834
+     - the forwarded APP and sign words, the shifter input select, the old-message pipeline, scoreboard, free list and candidate registers
+   * - layer scheduler (``u_sched``)
+     - 23,928
+     - 3,189
+     - the code table lookups and the read-order pipeline, which do not depend on the lane count
+   * - CB CRC (``u_crc``)
+     - 16,288
+     - 2,093
+     - the CRC update over a 384-bit column per cycle for each selectable polynomial
+   * - block control
+     - 10,092
+     - 1,062
+     - block parameters, the lane mask, states and the shifter input select
+   * - unload (``u_unload``)
+     - 9,212
+     - 1,986
+     - per-column rotations and the result buffer of 22 columns in 9 macros
+   * - termination (``u_term``)
+     - 5,594
+     - 784
+     - per-lane parity and change registers and their masked reductions
+   * - APP, check-message, Q, sign and edge RAMs
+     - 1,735
+     - 50,871
+     - 54, 90, 84, 18 and 3 macros, and the row select of the sign and edge RAMs
 
 Size of the top without its cores
 ---------------------------------

@@ -2,11 +2,11 @@ module uln_datapath_chk_chan
   import uln_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned CORE_ID = 0,
     parameter int unsigned CHAN_LATENCY = 2
 ) (
     input logic clk,
     input logic rst_n,
+    input logic core_id,
     input logic fill_core,
     input logic fill_rd_en,
     input logic fill_rd_bank,
@@ -21,6 +21,10 @@ module uln_datapath_chk_chan
     input logic comb_rd_bank,
     input logic comb_wr_en,
     input logic comb_wr_bank,
+    input logic fill_wq_valid,
+    input logic fill_wq_bank,
+    input logic comb_wq_valid,
+    input logic comb_wq_bank,
     input logic rd_en,
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
@@ -36,8 +40,8 @@ module uln_datapath_chk_chan
   logic fill_rd_hit;
   logic fill_wr_hit;
 
-  assign fill_rd_hit = fill_rd_en && (fill_core == 1'(CORE_ID));
-  assign fill_wr_hit = fill_wr_en && (fill_core == 1'(CORE_ID));
+  assign fill_rd_hit = fill_rd_en && (fill_core == core_id);
+  assign fill_wr_hit = fill_wr_en && (fill_core == core_id);
 
   // shared bank port
   a_bank_read_clash :
@@ -48,14 +52,20 @@ module uln_datapath_chk_chan
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fill_wr_hit && rd_en && (fill_wr_bank == rd_bank)));
 
+  // the registered writes land a cycle after the port write
+  a_bank_landing_while_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rd_en && ((fill_wq_valid && fill_wq_bank == rd_bank)
+                  || (comb_wq_valid && comb_wq_bank == rd_bank))));
+
   // the input path and the combiner never meet on one bank
   logic comb_rd_hit;
   logic comb_wr_hit;
   logic [1:0] fill_banks;
   logic [1:0] comb_banks;
 
-  assign comb_rd_hit = comb_rd_en && (comb_core == 1'(CORE_ID));
-  assign comb_wr_hit = comb_wr_en && (comb_core == 1'(CORE_ID));
+  assign comb_rd_hit = comb_rd_en && (comb_core == core_id);
+  assign comb_wr_hit = comb_wr_en && (comb_core == core_id);
 
   always_comb begin
     fill_banks = '0;
@@ -64,6 +74,8 @@ module uln_datapath_chk_chan
     if (fill_wr_hit) fill_banks[fill_wr_bank] = 1'b1;
     if (comb_rd_hit) comb_banks[comb_rd_bank] = 1'b1;
     if (comb_wr_hit) comb_banks[comb_wr_bank] = 1'b1;
+    if (fill_wq_valid) fill_banks[fill_wq_bank] = 1'b1;
+    if (comb_wq_valid) comb_banks[comb_wq_bank] = 1'b1;
   end
 
   a_fill_comb_clash :

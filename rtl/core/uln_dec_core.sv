@@ -3,11 +3,11 @@ module uln_dec_core
   import uln_core_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter bit RETRY_EN = 1,
-    parameter int unsigned CORE_ID = 0
+    parameter bit RETRY_EN = 1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic core_id,
     uln_chan_fill_if.mem fill,
     uln_chan_fill_if.mem comb,
     uln_core_if.core ctl,
@@ -351,11 +351,11 @@ module uln_dec_core
   // channel banks
   uln_chan_mem #(
       .LANES(LANES),
-      .CORE_ID(CORE_ID),
       .CHAN_LATENCY(2)
   ) u_chan_mem (
       .clk(clk),
       .rst_n(rst_n),
+      .core_id(core_id),
       .fill(fill),
       .comb(comb),
       .rd_en(chan_rd_en),
@@ -390,6 +390,9 @@ module uln_dec_core
       .out_ready(sched_ready)
   );
 
+  // The issue sees the update before the stop gates it, which keeps the stop off the path to the
+  // read enables. Once the stop is set the issue fires nothing, and the flush clears what the
+  // blocked writes did to its scoreboard.
   uln_core_issue #(
       .LANES(LANES)
   ) u_issue (
@@ -420,7 +423,7 @@ module uln_dec_core
       .info_wr_en(info_wr_en),
       .info_wr_index(info_wr_index),
       .info_wr_data(info_wr_data),
-      .wr_valid(wr_en),
+      .wr_valid(upd_valid),
       .wr_col(upd_tag.col),
       .wr_edge(upd_tag.edge_id),
       .wr_app(upd_app),

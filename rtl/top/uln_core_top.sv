@@ -98,15 +98,15 @@ module uln_core_top
 
   uln_dec_core #(
       .LANES(LANES),
-      .RETRY_EN(RETRY_EN),
-      .CORE_ID(0)
+      .RETRY_EN(RETRY_EN)
   ) u_core (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .fill (fill),
-      .comb (comb),
-      .ctl  (ctl),
-      .kill (kill)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .core_id(1'b0),
+      .fill   (fill),
+      .comb   (comb),
+      .ctl    (ctl),
+      .kill   (kill)
   );
 
 endmodule

@@ -75,12 +75,13 @@ flow image is missing, and runs the command.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
 | `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds; see `doc/testplan.rst` |
 | `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
-| `make synth` | OpenROAD flow synthesis of the full default build on ASAP7, timed at the slow corner (see the known issues) |
-| `make synth-core SYN_CORE_LANES=n` | the same for one decoder core at n lanes |
+| `make synth` | the full default build on ASAP7 at the slow corner: the 384-lane core and the top without cores are synthesized in the OpenROAD flow, and OpenSTA links the two netlists into `uln_top` with no black box left |
+| `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, the build `make pnr` will place |
 | `make pnr` | OpenROAD flow place and route of one decoder core at `PNR_LANES` lanes (13 by default) on ASAP7, then its pass criteria (outside CI) |
 | `make pnr-gate`, `make pnr-gate-synth` | the gate-level core test in Icarus on the routed or the synthesized netlist of `make pnr` (outside CI) |
 | `make pnr-rtl` | the same blocks on the RTL core at `PNR_LANES` lanes in Verilator |
 | `make synth-top-rest` | the full top with both cores as black boxes, timed in OpenSTA |
+| `make synth-flat` | the full default build synthesized flat in one run, which has not completed on a 24 GB machine |
 | `make code-rom` | regenerates the code table from py3gpp |
 | `make vectors` | bulk vectors from the bit-true model |
 | `make fer`, `make harq-gain` | model-level error-rate figures (outside CI) |
@@ -112,9 +113,11 @@ The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
 384 lanes, and a bare build without encoder and combiner at 32 lanes. `make
 synth` and `make synth-core` share `syn/config.mk` and `syn/constraint.sdc`
-(one 450 MHz clock). `make pnr` uses the same two files for one decoder
-core at a reduced lane count, through the flat-port wrapper `uln_core_top`
-(see below).
+(one 450 MHz clock). Both cores are one module with the core number as a
+tied input, which is what lets one core netlist stand for both in `make
+synth`. `make pnr` uses the same two files for one decoder core at a
+reduced lane count, through the flat-port wrapper `uln_core_top` (see
+below).
 
 ## Layout
 
@@ -219,6 +222,7 @@ RTL core at the layout's lane count.
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
 | Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged) | not met: total 90.5 percent of lines, 88.7 percent of branches; below 90 are fe lines (87.0), dma branches (88.9), seg lines and branches (82.5, 79.2) and core branches (87.9); rr, harq and enc met; 87 of 89 cover points hit, each generate loop of cover properties counted as one point. Without the bare build's two tests every unit is met (lines 93.8 to 98.7, branches 92.6 to 97.8 percent, total 96.9 and 95.1) | 90 percent per unit, every cover point | `make coverage` steps, run in parts (see the known issues) |
+| Synthesis, one core at 384 lanes, from the RTL before the issue, scoreboard and bank-write changes of the known issues, slow corner, data pins | 597,694 cells, 488 macros, 167,143 um2; worst slack -1,488 ps, TNS -1,447,782 ps over the 100,000 worst endpoints; 1 h 48 min, 5.5 GB peak | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=384` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
@@ -236,24 +240,38 @@ the reset values of OFFSET_BG1 and OFFSET_BG2.
 Each line is a missing feature, a failing or missing test, a missed target
 or a weakness, with its reason.
 
-- `make synth` has not completed on the full two-core build, and no
-  384-lane core has been synthesized: the full build was stopped after 13
-  minutes of reading the design, and a 384-lane core exceeded a 6 GB memory
-  cap in Yosys after 31 minutes. The best figures are the 192-lane core
-  (+47 ps) and an earlier, smaller top without cores (+700 ps at 698,392
-  cells). The worst slack of the 985,933-cell run is not recorded here. A 384-lane core is
-  estimated from those at 560,000 to 610,000 cells, which is not a
-  measurement.
-- The 192-lane core's worst path runs from the termination unit's stop
-  decision to the read enables of the APP and channel RAMs (+47 ps, fanouts
-  of 43, 57 and 27 before buffering), and the channel bank write select fans
-  out to every write mux of a bank (+210 ps at 192 lanes). Both are likely to
-  fail at 384 lanes. Registering the stop before it gates issue and
-  registering the bank write ports are the planned fixes.
-- `rst_n` reaches `s_axil_bvalid` and the other AXI-Lite ready and valid
-  outputs through a gate, because those outputs are held low while reset is
-  asserted. Before placement that input-to-output path shows -475 ps on the
-  unbuffered reset net.
+- `make synth` has not completed on the full two-core build. A flat build
+  of both 384-lane cores and the rest does not fit a 24 GB machine (the full
+  build was stopped after 13 minutes of reading the design), so `make synth`
+  now synthesizes the 384-lane core and the top without cores on their own
+  and links the two netlists in OpenSTA. The link has been run only on an
+  8-lane core netlist and a hand-written top, not yet on the full build.
+- The 384-lane core misses 450 MHz before placement: worst slack -1,488 ps
+  (`make synth-core SYN_CORE_LANES=384`, from the RTL before the changes
+  below). This is the best figure after this run and two earlier ones that
+  exceeded a 6 GB memory cap. The failing paths end at RAM macro control
+  pins driven through nets of 54 to 134 macro pins that are not buffered
+  before placement, each costing about 0.9 to 1 ns. The worst runs from the
+  termination unit's stop through the stop-gated write enable (67 loads) and
+  the issue (102 loads) to the APP RAM read enable (54 macros). The drain's
+  result RAM read enable fails at -957 ps straight from its flop, because the
+  four latched results of 6,144 bits map to 134 register-file macros. The
+  sign RAM read enable fails at -871 ps. Registering each macro column's
+  controls inside the RAM wrapper is not done.
+- The issue now takes the update ahead of the stop gate and looks up the
+  candidate's scoreboard bit a cycle early, which takes the stop-gated write
+  enable and the scoreboard select off the worst path above, the channel bank
+  write ports are registered (+210 ps at 192 lanes before), and the drain
+  keeps its four latched results in flops instead of 134 macros. No core with
+  these changes has been synthesized yet, so their effect is not measured.
+- The AXI-Lite ready and valid outputs are still gated by `rst_n`, so they
+  are low from the first reset cycle. `syn/constraint.sdc` gives `rst_n` an
+  input delay of 200 ps, which holds only if the SoC drives it straight from
+  its reset synchronizer flop as the reset section of the interface
+  specification requires. Before placement the reset-to-output path showed
+  -475 to -656 ps with the 889 ps data-input budget, and it has not been
+  timed with the new delay.
+- `make pnr` does not exist yet. Hold and the fast corner are not checked.
 - `make pnr` has not run to its end. The first run of the 13-lane core was
   synthesized, placed and its clock tree built in 55 minutes (peak memory
   1.0 GB), then spent 51 minutes in global routing, most of it in pin
