@@ -199,8 +199,11 @@ outstanding, and the runner reports a run without a verdict as `crashed`.
 On its rerun M32 was killed by that watchdog line, after the bank checks had
 already reported wrong column values.
 
-Note that M34, M40 and M44 change a reset condition whose text occurs several
-times in its file. If that line moves, the row will report its line gone.
+M34 was removed after the coded-bit writer of `uln_enc_path.sv` moved into
+the shared `uln_group_writer`, which took its line (`if (!rst_n) begin`, one
+of several in the file) out of the file. M40 and M44 change a reset condition
+whose text occurs several times in its file. If that line moves, the row will
+report its line gone.
 
 The table below gives every row with its last result. M01 to M41, except
 M32, are from the last full run of `make mutants`, which passed (36 killed,
@@ -242,7 +245,6 @@ the verdict rule, and the baselines of their tests passed:
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit` | killed | `a_piece_shape` |
 | M32 | `uln_harq_reader.sv:53` | control | `harq_unit` | killed | cycle watchdog |
 | M33 | `uln_rm_setup.sv:214` | control | `encpath_unit` | killed | output bytes against the model |
-| M34 | `uln_enc_path.sv:445` | control | `encpath_unit` | killed | cycle watchdog |
 | M35 | `uln_rm_select.sv:119` | control | `encpath_unit` | killed | cycle watchdog |
 | M36 | `uln_rm_setup.sv:213` | datapath | `encpath_unit` | killed | output bytes against the model |
 | M37 | `uln_tb_segment.sv:626` | datapath | `encpath_unit` | killed | `a_load_lanes_zero` |
