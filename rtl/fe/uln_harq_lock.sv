@@ -15,6 +15,7 @@ module uln_harq_lock
     input logic copy_valid,
     input logic [SLOT_W-1:0] copy_slot,
     input uln_job_t copy_job,
+    input logic copy_aborted,
     output logic [MAX_JOB_SLOTS-1:0] slot_harq,
 
     // dispatch
@@ -65,6 +66,7 @@ module uln_harq_lock
   assign copy_pid  = copy_job.desc.harq_pid;
 
   logic [MAX_JOB_SLOTS-1:0] owner;
+  logic [MAX_JOB_SLOTS-1:0] abort_owner;
 
   // same-process pairs among slots, written when a job is copied in
   logic [MAX_JOB_SLOTS-1:0] same_pid[MAX_JOB_SLOTS];
@@ -130,9 +132,26 @@ module uln_harq_lock
     end
   end
 
+  // A job aborted while pending is never taken, so it holds its process from the copy instead.
+  // Its record can wait on the completion ring, and no job on the process is checked before then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_owner <= '0;
+    end else begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (release_valid && release_slot == SLOT_W'(j)) begin
+          abort_owner[j] <= 1'b0;
+        end
+        if (copy_valid && copy_slot == SLOT_W'(j) && SLOT_MASK[j]) begin
+          abort_owner[j] <= copy_aborted && copy_harq;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      dispatch_allow[j]  = (owner & same_pid[j]) == '0;
+      dispatch_allow[j]  = ((owner | abort_owner) & same_pid[j]) == '0;
       dispatch_reject[j] = slot_harq[j] && !slot_first[j] && in_table[j];
     end
   end

@@ -87,6 +87,7 @@ module uln_job_fe
   logic copy_valid;
   logic [SLOT_W-1:0] copy_slot;
   uln_job_t copy_job;
+  logic copy_aborted;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
   logic slots_empty;
@@ -295,6 +296,7 @@ module uln_job_fe
       .copy_valid(copy_valid),
       .copy_slot(copy_slot),
       .copy_job(copy_job),
+      .copy_aborted(copy_aborted),
       .release_valid(release_valid),
       .release_slot(release_slot),
       .slots_empty(slots_empty),
@@ -383,6 +385,7 @@ module uln_job_fe
       .copy_valid(copy_valid),
       .copy_slot(copy_slot),
       .copy_job(copy_job),
+      .copy_aborted(copy_aborted),
       .slot_harq(slot_harq),
       .take_valid(take_valid),
       .take_slot(take_slot),

@@ -14,6 +14,7 @@ module uln_job_table
     input logic copy_valid,
     input logic [SLOT_W-1:0] copy_slot,
     input uln_job_t copy_job,
+    output logic copy_aborted,
     input logic release_valid,
     input logic [SLOT_W-1:0] release_slot,
     output logic slots_empty,
@@ -107,7 +108,6 @@ module uln_job_table
   logic [MAX_JOB_SLOTS-1:0] kill_now;
   logic [MAX_JOB_SLOTS-1:0] kill_by_abort;
   logic [PENDING_ABORTS-1:0] copy_hit;
-  logic copy_aborted;
 
   // abort decision
   abort_state_e abort_state;
