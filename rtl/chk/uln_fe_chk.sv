@@ -69,6 +69,17 @@ module uln_fe_chk
     input logic [MAX_JOB_SLOTS-1:0] slot_committed,
     input logic [MAX_JOB_SLOTS-1:0] slot_harq,
     input logic [HARQ_PID_W-1:0] slot_pid[MAX_JOB_SLOTS],
+    input logic [MAX_JOB_SLOTS-1:0] slot_first,
+    input logic copy_valid,
+    input logic [SLOT_W-1:0] copy_slot,
+    input logic [QUEUE_W-1:0] copy_queue,
+    input logic [SEQ_W-1:0] copy_seq,
+    input logic copy_harq,
+    input logic [PENDING_ABORTS-1:0] pending_valid,
+    input logic [QUEUE_W-1:0] pending_queue[PENDING_ABORTS],
+    input logic [SEQ_W-1:0] pending_seq[PENDING_ABORTS],
+    input logic check_valid,
+    input logic [SLOT_W-1:0] check_slot,
     input logic [MAX_JOB_SLOTS-1:0] harq_owner,
     input logic [HARQ_INVALID_ENTRIES-1:0] harq_entry_valid,
     input logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES],
@@ -300,6 +311,52 @@ module uln_fe_chk
           !(harq_owner[s] && harq_owner[t] && slot_pid[s] == slot_pid[t]));
     end
   end
+
+  // HARQ jobs aborted while pending, from the copy until their record is requested, and for every
+  // slot those of them that were copied before it
+  logic [PENDING_ABORTS-1:0] copy_pending_hit;
+  logic copy_pending_abort;
+  logic [MAX_JOB_SLOTS-1:0] abort_open;
+  logic [MAX_JOB_SLOTS-1:0] record_request;
+  logic [MAX_JOB_SLOTS-1:0] abort_before[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] check_same_pid;
+  logic check_combining;
+
+  always_comb begin
+    for (int i = 0; i < PENDING_ABORTS; i++) begin
+      copy_pending_hit[i] = pending_valid[i] && pending_queue[i] == copy_queue
+          && pending_seq[i] == copy_seq;
+    end
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      check_same_pid[s] = slot_harq[s] && slot_pid[s] == slot_pid[check_slot];
+      record_request[s] = cpl_req_valid && cpl_req_slot == SLOT_W'(s);
+    end
+  end
+
+  assign copy_pending_abort = copy_valid && copy_harq && copy_pending_hit != '0;
+  assign check_combining = slot_harq[check_slot] && !slot_first[check_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_open <= '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        abort_before[s] <= '0;
+      end
+    end else begin
+      abort_open <= abort_open & ~record_request;
+      for (int t = 0; t < MAX_JOB_SLOTS; t++) begin
+        abort_before[t] <= abort_before[t] & ~record_request;
+      end
+      if (copy_valid) begin
+        abort_open[copy_slot]   <= copy_pending_abort;
+        abort_before[copy_slot] <= abort_open & ~record_request;
+      end
+    end
+  end
+
+  a_harq_pending_abort_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid && check_combining |-> (abort_before[check_slot] & check_same_pid) == '0);
 
   for (genvar e = 0; e < HARQ_INVALID_ENTRIES; e++) begin : g_harq_entry
     for (genvar f = e + 1; f < HARQ_INVALID_ENTRIES; f++) begin : g_pair
