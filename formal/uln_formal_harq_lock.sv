@@ -51,6 +51,7 @@ module uln_formal_harq_lock
   logic release_valid;
   logic slots_empty;
   uln_job_t copy_job;
+  logic copy_aborted;
   logic abort_busy;
   logic abort_done;
   logic [1:0] abort_status;
@@ -151,6 +152,7 @@ module uln_formal_harq_lock
       .copy_valid(copy_valid),
       .copy_slot(fetch_slot),
       .copy_job(copy_job),
+      .copy_aborted(copy_aborted),
       .release_valid(release_valid),
       .release_slot(fetch_slot),
       .slots_empty(slots_empty),
@@ -204,6 +206,7 @@ module uln_formal_harq_lock
       .copy_valid(copy_valid),
       .copy_slot(fetch_slot),
       .copy_job(copy_job),
+      .copy_aborted(copy_aborted),
       .slot_harq(slot_harq),
       .take_valid(take_valid),
       .take_slot(take_slot),
@@ -287,6 +290,44 @@ module uln_formal_harq_lock
     end
   end
 
+  // HARQ jobs aborted while pending, from the copy until their commit, and for every slot those of
+  // them that were copied before it
+  logic [PENDING_ABORTS-1:0] copy_pending_hit;
+  logic copy_pending_abort;
+  logic [MAX_JOB_SLOTS-1:0] commit_now;
+  logic [MAX_JOB_SLOTS-1:0] abort_open;
+  logic [MAX_JOB_SLOTS-1:0] abort_before[MAX_JOB_SLOTS];
+
+  always_comb begin
+    for (int i = 0; i < PENDING_ABORTS; i++) begin
+      copy_pending_hit[i] = pending_valid[i] && pending_queue[i] == copy_job.queue_id
+          && pending_seq[i] == copy_job.seq;
+    end
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      commit_now[s] = commit_valid && commit_pick == SLOT_W'(s);
+    end
+  end
+
+  assign copy_pending_abort = copy_valid && new_decode && new_harq && copy_pending_hit != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_open <= '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        abort_before[s] <= '0;
+      end
+    end else begin
+      abort_open <= abort_open & ~commit_now;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        abort_before[s] <= abort_before[s] & ~commit_now;
+      end
+      if (copy_valid) begin
+        abort_open[fetch_slot]   <= copy_pending_abort;
+        abort_before[fetch_slot] <= abort_open & ~commit_now;
+      end
+    end
+  end
+
   // environment
   always_comb begin
     assume (rst_n == reset_seen);
@@ -312,11 +353,16 @@ module uln_formal_harq_lock
   end
 
   // a HARQ process is never combined by two jobs at once, a combining job is never dispatched on a
-  // process in the table, and the table holds each process once
+  // process in the table nor checked while an earlier job on it aborted while pending has not
+  // committed, and the table holds each process once
   logic take_harq;
+  logic check_valid;
+  logic check_combining;
 
   assign take_harq = (slot_job[take_slot].desc.opcode == OP_DECODE)
       && slot_job[take_slot].desc.harq_en;
+  assign check_valid = u_job_table.dispatch_load || u_job_table.reject_load;
+  assign check_combining = slot_harq[take_slot] && !slot_job[take_slot].desc.harq_first;
 
   always_comb begin
     if (rst_n) begin
@@ -329,6 +375,12 @@ module uln_formal_harq_lock
       if (take_valid && take_harq && !slot_job[take_slot].desc.harq_first) begin
         for (int e = 0; e < ENTRIES; e++) begin
           assert (!(entry_valid[e] && entry_pid[e] == slot_job[take_slot].desc.harq_pid));
+        end
+      end
+      if (check_valid && check_combining) begin
+        for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+          assert (!(abort_before[take_slot][s] && slot_harq[s]
+                    && slot_job[s].desc.harq_pid == slot_job[take_slot].desc.harq_pid));
         end
       end
       for (int e = 0; e < ENTRIES; e++) begin
