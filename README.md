@@ -243,15 +243,6 @@ or a weakness, with its reason.
   record reaches memory, which is later than the issue of the record that the
   specification names. A later job that touched the process in those few
   cycles would fail a test although the design is right. No test has hit it.
-- `tb_harq_pending_abort_held` and `tb_harq_pending_abort_sequence` fail. A
-  combining job right behind a HARQ job aborted while pending, on the same
-  process and in the same ring, is dispatched before the aborted job's table
-  entry is made and combines with the older soft buffer, so it completes OK
-  instead of HARQ invalid. It happens while the aborted job's record waits for
-  CPL_CTRL.ENABLE, and with records flowing when the case follows the cases of
-  `tb_harq_pending_abort` in one run. Alone, with records flowing and their
-  write responses 1,500 cycles late (`tb_harq_pending_abort_behind`), it
-  passes. Both failing tests are listed in `dv/known_failing.txt`.
 - The two-core tests `tb_cores_*` and two directed tests read internal state
   of the design through the hierarchy (core and sequencer states, job table
   and data mover signals) to tell which event came first, so a rename there
