@@ -334,15 +334,6 @@ or a weakness, with its reason.
   record reaches memory, which is later than the issue of the record that the
   specification names. A later job that touched the process in those few
   cycles would fail a test although the design is right. No test has hit it.
-- `tb_harq_pending_abort_held` and `tb_harq_pending_abort_sequence` fail. A
-  combining job right behind a HARQ job aborted while pending, on the same
-  process and in the same ring, is dispatched before the aborted job's table
-  entry is made and combines with the older soft buffer, so it completes OK
-  instead of HARQ invalid. It happens while the aborted job's record waits for
-  CPL_CTRL.ENABLE, and with records flowing when the case follows the cases of
-  `tb_harq_pending_abort` in one run. Alone, with records flowing and their
-  write responses 1,500 cycles late (`tb_harq_pending_abort_behind`), it
-  passes. Both failing tests are listed in `dv/known_failing.txt`.
 - `make coverage` has not completed in one run. Its instrumented builds
   took about 57 minutes each (32-lane and 384-lane default builds side by
   side, load near 30 on the shared machine), far beyond the CI budget. The
