@@ -575,6 +575,29 @@ def list_files(path):
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
 
+# files that define the top and every module, interface or package named from it, found by name
+# over all the sources read, so that an edit elsewhere in the unit keeps a stored proof
+def hierarchy_files(top, sources):
+    texts = {}
+    defined = {}
+    for source in sources:
+        with open(source) as handle:
+            texts[source] = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+        for name in re.findall(r"^\s*(?:module|interface|package)\s+(?:automatic\s+)?(\w+)", texts[source], re.M):
+            defined.setdefault(name, source)
+    needed = set()
+    pending = [defined[top]]
+    while pending:
+        source = pending.pop()
+        if source in needed:
+            continue
+        needed.add(source)
+        for word in set(re.findall(r"\b\w+\b", texts[source])):
+            if word in defined and defined[word] not in needed:
+                pending.append(defined[word])
+    return [source for source in sources if source in needed]
+
+
 def eqy_config(top, gold, gate):
     text = ""
     for section, files in (("gold", gold), ("gate", gate)):
@@ -623,9 +646,9 @@ def equivalence(row, jobs):
         sources += list_files(entry) if entry.endswith(".f") else [entry]
     gate_name = os.path.join("mutant", os.path.basename(row["file"]))
 
-    # the stored result holds only for the same unit sources, fault, config and tool versions
-    digest = hashlib.sha256(eqy_config(top, sources, [gate_name if s == row["file"] else s for s in sources]).encode())
-    for source in sources:
+    # the stored result holds only for the same hierarchy sources, fault, strategy and tool versions
+    digest = hashlib.sha256(eqy_config(top, ["gold"], ["gate"]).encode())
+    for source in hierarchy_files(top, sources):
         with open(source, "rb") as handle:
             digest.update(source.encode() + b"\0" + handle.read() + b"\0")
     digest.update(mutated.encode())

@@ -97,9 +97,10 @@ slots from the same job server. When `formal` is among the goals, `make
 test` leaves the proofs to it, so that each proof runs once.
 
 The eqy proofs of the mutant rows waived as equivalent are kept in
-`dv/mutants/proofs.tsv`, each with the SHA-256 of its inputs: the sources of
-the row's unit in read order, the mutated file, the eqy script and the Yosys
-and eqy versions. `make mutants` takes a stored proof only when that hash
+`dv/mutants/proofs.tsv`, each with the SHA-256 of its inputs: the files that
+define the mutated module and every module, interface and package it names
+(found by name over the unit's sources), the mutated file, the eqy strategy
+and the Yosys and eqy versions. `make mutants` takes a stored proof only when that hash
 matches. A missing or different hash runs eqy, and a pass rewrites the row,
 which is then committed.
 

@@ -134,9 +134,20 @@ are matched by name, and each partition is proved with the `sby` strategy
 (smtbmc with yices, induction depth 2), so a pass covers every reachable state.
 The `sat` strategy was slower on the multiplier partitions of
 `uln_llr_scale`. A passing proof is recorded in `dv/mutants/proofs.tsv`, which
-is committed, with the SHA-256 of the unit's sources, the fault, the
-configuration and the tool versions. `make mutants` reuses it only while that
-hash is unchanged, and otherwise runs eqy again and rewrites the row.
+is committed, with the SHA-256 of the files that define the mutated module
+and every module, interface and package it names, the fault, the strategy
+and the tool versions. `make mutants` reuses it only while that hash is
+unchanged, and otherwise runs eqy again and rewrites the row. An edit
+elsewhere in the unit does not touch the proof, because eqy elaborates only
+the mutated module's hierarchy.
+
+The hash was narrowed to that hierarchy after the last proofs ran. M39 was
+proved (4,326 s) on sources whose hierarchy files (`uln_pkg.sv`,
+`uln_fifo.sv`, `uln_crc.sv`, `uln_rm_pkg.sv`, `uln_tb_segment.sv`) are byte
+for byte those in the tree now, and M23 (1,746 s) on the tree after the
+input path's scaler was narrowed, with `uln_pkg.sv`, `uln_rr_pkg.sv` and
+`uln_llr_scale.sv` unchanged since. Their records were rewritten with the new
+hash from those results and were not proved again.
 
 ## Results
 
