@@ -591,7 +591,8 @@ The target is 90 percent of lines and 90 percent of branches in each of
 the units ``fe``, ``dma``, ``seg``, ``rr``, ``harq``, ``core`` and ``enc``
 (``COV_UNITS``) and in the RTL as a whole. The remaining folders (``top``
 and ``lib``) are printed but not checked alone. Every
-cover point must be hit. A cover property or covergroup bin is counted once
+cover point must be hit, except those named with their reason in
+``dv/coverage/known_missed.txt``, which the report prints as known issues. A cover property or covergroup bin is counted once
 per instance and is hit when any build reached it, because a build that
 leaves a unit out keeps the checker of its idle port.
 

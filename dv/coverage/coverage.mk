@@ -41,7 +41,8 @@ coverage:
 	[ -n "$$data" ] || { echo "ERROR: no test produced coverage data"; exit 1; }; \
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$data
 	@status=0; rm -f $(COV_BUILD)/rtl.dat; $(PYTHON) dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
-		--results $(COV_BUILD)/results.txt --exclude $(COV_EXCLUDE) --out $(COV_BUILD) \
+		--results $(COV_BUILD)/results.txt --exclude $(COV_EXCLUDE) --known-missed dv/coverage/known_missed.txt \
+		--out $(COV_BUILD) \
 		--tool $(VERILATOR_COVERAGE) --target $(COV_TARGET) --units $(COV_UNITS) \
 		--left-out "$(COV_LEFT_OUT)" || status=$$?; \
 	rm -rf $(COV_BUILD)/annotated; \

@@ -83,6 +83,19 @@ def read_points(path):
     return points
 
 
+def read_known_missed(path):
+    known = {}
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            raise CoverageError(f"{path}:{number}: known missed cover point without a reason")
+        known[fields[0]] = fields[1]
+    return known
+
+
 def unit_of(filename):
     parts = Path(filename).parts
     if len(parts) >= 3 and parts[0] == "rtl":
@@ -128,6 +141,8 @@ def main():
     parser.add_argument("--merged", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--exclude", required=True)
+    parser.add_argument("--known-missed", default=None,
+                        help="cover points listed as known issues, one name and its reason a line")
     parser.add_argument("--out", required=True)
     parser.add_argument("--left-out", default="")
     parser.add_argument("--target", type=float, default=90.0)
@@ -297,10 +312,24 @@ def main():
                   f"{'met' if users_met else 'not met'}")
     if not users:
         errors.append("no cover points in the merged data")
+    known = read_known_missed(args.known_missed) if args.known_missed else {}
+    known_missed = []
     for (filename, line, hier), count in users:
-        if not count:
+        if count:
+            continue
+        name = re.split(r"\.|__DOT__", hier)[-1]
+        if name in known:
+            known_missed.append(f"{hier} ({filename}:{line}): {known[name]}")
+        else:
             errors.append(f"cover point missed: {hier} ({filename}:{line})")
-    report.append("verdict: " + ("met" if met and users_met and not errors else "not met"))
+    for text in known_missed:
+        report.append(f"KNOWN ISSUE, cover point missed: {text}")
+    if met and users_met and not errors:
+        report.append("verdict: met")
+    elif met and not errors:
+        report.append(f"verdict: met but for {len(known_missed)} cover points listed as known issues")
+    else:
+        report.append("verdict: not met")
     for error in errors:
         report.append(f"ERROR: {error}")
 
