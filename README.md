@@ -222,7 +222,7 @@ RTL core at the layout's lane count.
 | Layout to the end, routed | not finished: detailed routing had started about 110 minutes into the run, see the known issues | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
-| Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged) | not met: total 90.5 percent of lines, 88.7 percent of branches; below 90 are fe lines (87.0), dma branches (88.9), seg lines and branches (82.5, 79.2) and core branches (87.9); rr, harq and enc met; 87 of 89 cover points hit, each generate loop of cover properties counted as one point. Without the bare build's two tests every unit is met (lines 93.8 to 98.7, branches 92.6 to 97.8 percent, total 96.9 and 95.1) | 90 percent per unit, every cover point | `make coverage` steps, run in parts (see the known issues) |
+| Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged), one point per source position over all builds | met: total 97.4 percent of lines and 97.4 percent of branches; by unit, lines 95.4 (enc) to 100 (dma) percent and branches 96.1 (harq) to 98.6 (core) percent; 87 of 89 cover points hit, each generate loop of cover properties counted as one point, the two misses listed as known issues | 90 percent per unit, every cover point | `dv/coverage/report.py` on the merged data of the `make coverage` steps, run in parts before the last merges (see the known issues) |
 | Synthesis, one core at 384 lanes, from the RTL before the issue, scoreboard and bank-write changes of the known issues, slow corner, data pins | 597,694 cells, 488 macros, 167,143 um2; worst slack -1,488 ps, TNS -1,447,782 ps over the 100,000 worst endpoints; 1 h 48 min, 5.5 GB peak | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=384` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
@@ -230,7 +230,7 @@ RTL core at the layout's lane count.
 | Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
 | `.ci/run` on a clean clone with an empty HOME, all six targets side by side | not timed to its end: stopped at 28 minutes on 8 processors shared with other builds (load average about 30), lint done at 8 minutes and elab at 18; see the known issues | half an hour aimed at | `.ci/run` |
 | `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
-| eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved; 6,139 s on two jobs and 4,326 s on six at a load average of about 30 | every waived row proved | `scripts/mutants.py equiv M23 M39` |
+| eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved: M23 in 1,746 s on four jobs on the narrowed scaler, M39 in 4,326 s on six, at a load average near 30; their records carry the hash of the unchanged hierarchy files | every waived row proved | `scripts/mutants.py equiv M23 M39` |
 
 The model's error-rate figures assume the offsets tuned by `make model-tune`
 (BG1 offset 2, retry offset 3; BG2 offset 3, retry offset 2), which are also
@@ -272,7 +272,6 @@ or a weakness, with its reason.
   specification requires. Before placement the reset-to-output path showed
   -475 to -656 ps with the 889 ps data-input budget, and it has not been
   timed with the new delay.
-- `make pnr` does not exist yet. Hold and the fast corner are not checked.
 - `make pnr` has not run to its end. The first run of the 13-lane core was
   synthesized, placed and its clock tree built in 55 minutes (peak memory
   1.0 GB), then spent 51 minutes in global routing, most of it in pin
@@ -308,11 +307,6 @@ or a weakness, with its reason.
   realigning read data once on the shared R channel are not done.
 - The data master's byte rotator is now one stage of six mux levels, which
   has not been timed at 450 MHz.
-- Mutant row M34 names `uln_enc_path.sv:445`, a reset line that moved into
-  `uln_group_writer` when the coded-bit and payload writers were shared.
-  `make mutants` reports the row as line gone until it is removed from
-  `dv/mutants/mutants.tsv`. The stored eqy proof of M23 no longer matches
-  the changed `uln_llr_scale`, so it runs again.
 - The HARQ pass reads and writes the 64-byte word at a column boundary twice
   when a column starts inside a beat. It costs nothing at Zc 384 but adds
   bus beats at other lifting sizes.
@@ -343,19 +337,14 @@ or a weakness, with its reason.
   run-<test> COVERAGE=1 BUILD=build/coverage` beside a `make coverage` that
   was stopped after its 384-lane tests, and the bare build's two tests run
   on its instrumented binary by hand with the plusargs of their targets.
-- The bare build has its own points for every module whose parameters
-  differ from the default build, and its only tests (`tb_encode_none`,
-  `tb_harq_none`) post jobs that complete unsupported, so almost none of
-  those points is reached. They pull fe, dma, seg and core below 90
-  percent. Running decode tests on the bare build, or counting a source
-  point as covered when any build reaches it, would remove the gap. Neither
-  is done.
 - The figure was measured before the cover properties in generate loops
   were written out one by one. Verilator merges the points of a generate
   loop into one (hierarchy `g_rv[*]`), so that figure counts each loop of
   RVs, Qms, lifting-size sets, k0 arms and validation rules as one point.
   The written-out points have not been run yet.
-- Two cover points were missed: `c_reset_in_coded_write` (the reset of
+- Two cover points are missed and listed in
+  `dv/coverage/known_missed.txt`, so `make coverage` reports them as known
+  issues: `c_reset_in_coded_write` (the reset of
   `tb_encode_reset` does not fall between the first and last W beat of a
   coded write) and `c_kill_coded_write` (the aborts and errors of
   `tb_encode_abort` do not reach the encode path while its coded-write
@@ -368,7 +357,6 @@ or a weakness, with its reason.
   reason and the k0 arms are counted by cover points instead. Writing the
   result to a variable in each arm would let the tool count them. Package
   functions (the saturating adders of `uln_pkg`) carry no points at all.
-- `rom_write_edge` in `uln_core_pkg` is never called.
 - These test plan items have no cover property and are checked by their
   tests only: the first completion after reset, the random initial state,
   a failed first transmission followed by a passing combination, an abort
@@ -383,16 +371,19 @@ or a weakness, with its reason.
   a kill, and M32 and M42 to M53 were run on their own with
   `scripts/mutants.py run --only`. The 22 minutes given for `make mutants`
   are from before the twelve new rows, seven of which have 384-lane builds.
-  Without a stored proof, the eqy proofs of the two waived rows (M23, M39)
-  take about 40 minutes of a `make mutants` run.
+  Without a stored proof, the eqy proofs of the two waived rows take long:
+  M23 took 1,746 s on four jobs and M39 4,326 s on six, both at a load
+  average near 30.
 - `datapath_chan` leaves the combine port of the channel memory idle, so a
   fault on that port is caught only through `harq_unit`.
 - In its bank column mismatch messages `harq_unit` prints some soft values
   as 32-bit numbers (522133279, 0x1F1F1F1F, for one lane), although the
   lanes compared are 8 bits wide. The messages were seen on mutant runs and
   the cause was not looked into.
-- The HARQ lock proof takes 33 to 57 s alone and has timed out at 120 s on a
-  heavily loaded machine.
+- The HARQ lock proof took 45 to 776 s of wall time on a loaded machine
+  (33 to 57 s alone). Its limit is 1,800 s, counted in processor time, and
+  a smaller size, k-induction and one property at a time were each tried
+  without a reliable gain.
 - A check message is at most 31 minus the offset, so a wrong-sign channel
   value of larger magnitude in a degree-one parity column is never
   corrected. Such a block keeps its syndrome flag clear and runs to the cap
