@@ -25,7 +25,7 @@ that covers the fix, or says what is still missing.
      - A first transmission on process 5 is aborted halfway through its write-back while a combining job on process 5 waits. The combining job is dispatched on release and mixes two transport blocks.
      - high
      - Invalid-process table in the HARQ lock. A combining job on an entered process completes as HARQ invalid.
-     - ``tb_harq_abort`` (abort while write-back is held open with a combining job queued behind it, which completes HARQ invalid, then a clearing first transmission), ``tb_harq_inv_full``, ``fe_unit``, ``formal_harq_lock``
+     - ``tb_harq_abort`` (abort while write-back is held open with a combining job queued behind it, which completes HARQ invalid, then a clearing first transmission), ``tb_harq_inv_full``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_held`` and ``tb_harq_pending_abort_sequence`` (a HARQ job aborted while pending holds its process until its record, so a combining job behind it completes HARQ invalid), ``fe_unit``, ``formal_harq_lock``
    * - R3
      - Reset falls after 20 of 64 W beats. The interconnect waits for 44 beats and stale responses return under reused IDs after reset.
      - high
