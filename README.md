@@ -270,8 +270,8 @@ or a weakness, with its reason.
   input delay of 200 ps, which holds only if the SoC drives it straight from
   its reset synchronizer flop as the reset section of the interface
   specification requires. Before placement the reset-to-output path showed
-  -475 to -656 ps with the 889 ps data-input budget, and it has not been
-  timed with the new delay.
+  -475 to -656 ps with the 889 ps data-input budget, and +18.1 ps with the
+  200 ps delay on the unbuffered net (`make synth-top-rest`).
 - `make pnr` has not run to its end. The first run of the 13-lane core was
   synthesized, placed and its clock tree built in 55 minutes (peak memory
   1.0 GB), then spent 51 minutes in global routing, most of it in pin
