@@ -219,7 +219,7 @@ RTL core at the layout's lane count.
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
 | Layout, one decoder core at 13 lanes, after the clock tree, placement parasitics, propagated clock at 2,222 ps | 57,049 cells from synthesis, 75,485 standard cells after 11,796 hold buffers, 19 macros, 44.7 percent utilization of 31,114 um2; no unplaced instance; worst setup slack +135.5 ps at WC and +611.5 ps at BC, TNS 0; worst hold slack +48.6 ps at WC and -0.6 ps at BC (TNS -1.3 ps); `rst_n` drives one buffer of a 26-buffer tree, largest fanout 15 | no negative setup or hold slack at WC and BC | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
 | Layout after global routing, global-route parasitics, worst of WC and BC | 75,506 standard cells; all 72,908 nets routed globally with no overflow, 624,156 um; worst setup slack +0.5 ps and worst hold slack +0.7 ps, no negative total; no antenna violation; 51 minutes, peak memory 2.1 GB | no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
-| Layout to the end, routed | not finished: detailed routing had started about 110 minutes into the run, see the known issues | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
+| Layout to the end, routed | not finished: detailed routing was ended by signal 9 twice, after about a minute at a 10 GB address-space cap and after 43 minutes without a cap at a peak of 11.8 GB (10 percent of the first iteration done, no violations), both while other builds shared the machine; the best figure is the global route above | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
 | Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged), one point per source position over all builds | met: total 97.4 percent of lines and 97.4 percent of branches; by unit, lines 95.4 (enc) to 100 (dma) percent and branches 96.1 (harq) to 98.6 (core) percent; 87 of 89 cover points hit, each generate loop of cover properties counted as one point, the two misses listed as known issues | 90 percent per unit, every cover point | `dv/coverage/report.py` on the merged data of the `make coverage` steps, run in parts before the last merges (see the known issues) |
@@ -272,17 +272,23 @@ or a weakness, with its reason.
   specification requires. Before placement the reset-to-output path showed
   -475 to -656 ps with the 889 ps data-input budget, and +18.1 ps with the
   200 ps delay on the unbuffered net (`make synth-top-rest`).
-- `make pnr` has not run to its end. The first run of the 13-lane core was
-  synthesized, placed and its clock tree built in 55 minutes (peak memory
-  1.0 GB), then spent 51 minutes in global routing, most of it in pin
-  access with the machine's load near 22 on 8 processors, and was in
-  detailed routing when these figures were written. So no routed net count, router DRC count or
-  routed slack exists yet, and `make pnr-gate` has not run on a routed
-  netlist (only `make pnr-gate-synth` on the synthesized one). After the
-  clock tree the BC corner showed a hold slack of -0.6 ps (TNS -1.3 ps) on
-  placement parasitics. The repair after global routing cleared it, but
-  left setup and hold slack within 1 ps of zero, so the routed parasitics
-  may still turn either negative.
+- `make pnr` has not run to its end after two attempts. The 13-lane core
+  was synthesized, placed and its clock tree built in 55 minutes (peak
+  memory 1.0 GB), and global routing took 51 minutes. Detailed routing was
+  then ended by signal 9 twice: once about a minute in, under the flow's
+  10 GB address-space cap, and once when it was resumed from the global
+  route without the cap, after 43 minutes at a peak of 11.8 GB, while a
+  synthesis, a clean-clone CI run and other builds shared the 24 GB machine.
+  The best figure is the global route: every net routed globally with no
+  overflow, worst setup slack +0.5 ps and worst hold slack +0.7 ps. No
+  routed net count, router DRC count or routed slack exists, `make pnr-gate`
+  has not run on a routed netlist (only `make pnr-gate-synth` on the
+  synthesized one), and `scripts/pnr_check.py` has not read a finished run.
+  The layout is of the core RTL before the registered bank writes and the
+  issue change. Setup and hold slack within 1 ps of zero after global
+  routing may turn negative with routed parasitics. The cap in `syn/pnr.mk`
+  is below what detailed routing needs and should be raised for a machine
+  that runs nothing else.
 - The 13-lane core is 57,049 cells from synthesis, above the 40,000 at
   which a block is placed whole, and the repair after the clock tree adds
   11,796 hold buffers for 1,292 endpoints with hold violations. Where they
