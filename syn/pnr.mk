@@ -5,9 +5,9 @@ PNR_THREADS ?= 4
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_NAME = uln_core_top_pnr$(PNR_LANES)
 
-# The flow is capped at 10 GB of virtual memory, so that a layout can share the machine with a
-# full-size synthesis. A run that hits the cap stops with an allocation error instead of swapping.
-PNR_MEMORY_KB ?= 10485760
+# The flow is capped at 16 GB of virtual memory, so that a layout leaves room on a 24 GB machine.
+# Detailed routing of the 13-lane core reached 11.8 GB, and a 10 GB cap ended it.
+PNR_MEMORY_KB ?= 16777216
 
 # Timing-driven global placement is left off to save run time, because the core meets setup with
 # several hundred picoseconds to spare before placement. The later timing repairs still run.

@@ -132,7 +132,7 @@ macros. At 8 lanes both stay flip-flops and the core synthesizes to 79,172
 cells, against 57,049 at 13 lanes. Layout run time and memory grow with the
 cell count, so the smallest core that keeps every RAM in a macro is placed.
 The lane count is set with `PNR_LANES`. The flow runs on four threads
-(`PNR_THREADS`) under a 10 GB virtual memory cap, with timing-driven global
+(`PNR_THREADS`) under a 16 GB virtual memory cap, with timing-driven global
 placement turned off. The timing repairs after placement, after the clock
 tree and after global routing run as the flow sets them, on both corners.
 
@@ -287,8 +287,7 @@ or a weakness, with its reason.
   The layout is of the core RTL before the registered bank writes and the
   issue change. Setup and hold slack within 1 ps of zero after global
   routing may turn negative with routed parasitics. The cap in `syn/pnr.mk`
-  is below what detailed routing needs and should be raised for a machine
-  that runs nothing else.
+  was raised from 10 to 16 GB after these runs.
 - The 13-lane core is 57,049 cells from synthesis, above the 40,000 at
   which a block is placed whole, and the repair after the clock tree adds
   11,796 hold buffers for 1,292 endpoints with hold violations. Where they
