@@ -224,6 +224,7 @@ RTL core at the layout's lane count.
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
 | Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged), one point per source position over all builds | met: total 97.4 percent of lines and 97.4 percent of branches; by unit, lines 95.4 (enc) to 100 (dma) percent and branches 96.1 (harq) to 98.6 (core) percent; 87 of 89 cover points hit, each generate loop of cover properties counted as one point, the two misses listed as known issues | 90 percent per unit, every cover point | `dv/coverage/report.py` on the merged data of the `make coverage` steps, run in parts before the last merges (see the known issues) |
 | Synthesis, one core at 384 lanes, from the RTL before the issue, scoreboard and bank-write changes of the known issues, slow corner, data pins | 597,694 cells, 488 macros, 167,143 um2; worst slack -1,488 ps, TNS -1,447,782 ps over the 100,000 worst endpoints; 1 h 48 min, 5.5 GB peak | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=384` |
+| Full default build, both 384-lane cores and the rest linked into `uln_top` in OpenSTA with no black box, slow corner, before placement; the core netlist of the row above and the top without cores of the row below | 2,181,158 cells, 491,121 um2 (each core 597,694 cells and 488 macros); worst slack -1,488.3 ps, TNS -2,147,215 ps over the 100,000 worst endpoints, every failing endpoint inside a core; `rst_n` to `s_axil_bvalid` -189 ps on the unbuffered reset net; 13 minutes and 8.1 GB for the link | no negative slack at 450 MHz | `make synth` (its link step, run on the two netlists) |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
@@ -241,12 +242,15 @@ the reset values of OFFSET_BG1 and OFFSET_BG2.
 Each line is a missing feature, a failing or missing test, a missed target
 or a weakness, with its reason.
 
-- `make synth` has not completed on the full two-core build. A flat build
-  of both 384-lane cores and the rest does not fit a 24 GB machine (the full
-  build was stopped after 13 minutes of reading the design), so `make synth`
-  now synthesizes the 384-lane core and the top without cores on their own
-  and links the two netlists in OpenSTA. The link has been run only on an
-  8-lane core netlist and a hand-written top, not yet on the full build.
+- `make synth` misses 450 MHz on the full two-core build after two
+  attempts. A flat build does not fit a 24 GB machine (stopped after 13
+  minutes of reading the design), so `make synth` synthesizes the 384-lane
+  core and the top without cores on their own and links them in OpenSTA. The
+  linked build gives -1,488.3 ps worst slack, every failing endpoint inside a
+  core, from a core netlist of the RTL before the timing changes below; the
+  top without cores meets timing on its data paths. With the reset net still
+  unbuffered before placement, `rst_n` reaches `s_axil_bvalid` at -189 ps in
+  the linked build, where it fans out into both cores.
 - The 384-lane core misses 450 MHz before placement: worst slack -1,488 ps
   (`make synth-core SYN_CORE_LANES=384`, from the RTL before the changes
   below). This is the best figure after this run and two earlier ones that
