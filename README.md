@@ -58,7 +58,7 @@ reports each job in a completion ring. The RTL matches the bit-true model in
 The test command, run by CI:
 
 ```
-make -j$(nproc) -O lint elab test coverage formal mutants
+make -j$(nproc) -O lint elab test formal mutants
 ```
 
 It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy
@@ -73,7 +73,7 @@ flow image is missing, and runs the command.
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests, ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
-| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds; see `doc/testplan.rst` |
+| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds, with per-unit checks (outside CI, see the known issues); see `doc/testplan.rst` |
 | `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
 | `make synth` | the full default build on ASAP7 at the slow corner: the 384-lane core and the top without cores are synthesized in the OpenROAD flow, and OpenSTA links the two netlists into `uln_top` with no black box left |
 | `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, the build `make pnr` will place |
@@ -229,7 +229,7 @@ RTL core at the layout's lane count.
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
 | Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
-| `.ci/run` on a clean clone with an empty HOME, all six targets side by side | not timed to its end: stopped at 28 minutes on 8 processors shared with other builds (load average about 30), lint done at 8 minutes and elab at 18; see the known issues | half an hour aimed at | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, all six targets side by side (coverage since left out) | not timed to its end: twice stopped, once at 28 minutes (load about 30, lint done at 8 and elab at 18 minutes) and once at 64 minutes with its Verilator builds still compiling (load 13 to 28), mutant rows killed as expected meanwhile; see the known issues | half an hour aimed at | `.ci/run` |
 | `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
 | eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved: M23 in 1,746 s on four jobs on the narrowed scaler, M39 in 4,326 s on six, at a load average near 30; their records carry the hash of the unchanged hierarchy files | every waived row proved | `scripts/mutants.py equiv M23 M39` |
 
@@ -409,18 +409,18 @@ or a weakness, with its reason.
 - `make elab` reads the 32-lane build in CI. The 384-lane build took about
   15 minutes before the encoder and the combiner were added and is run by
   hand.
-- CI with coverage and formal has not been timed to its end. The one
-  clean-clone run of `.ci/run` shared 8 processors with other builds at a
-  load average of about 30. It finished lint after 8 minutes and elab after
-  18, and had used about 800 processor-seconds when it was stopped at 28
-  minutes. An estimate, not a measurement, from the earlier one-at-a-time
-  runs (29 minutes for lint, elab and test with eight compile jobs, 40 for
-  coverage, 22 for 38 mutant rows on four jobs, 19 for the proofs) puts
-  the six targets at roughly 300 processor-minutes with the eqy proofs
-  stored, more with the twelve rows added since. That is about 45 minutes on 8 idle processors and about 2 hours
-  30 minutes on 2, past the 120-minute CI limit. A change to a unit of a
-  waived mutant row reruns its eqy proof, which adds up to about 80
-  processor-minutes.
+- `make coverage` is not part of `.ci/run`. A clean-clone run of `.ci/run`
+  with all six targets, on 8 processors with a load average of 13 to 28 from
+  that run and other work, was still compiling its Verilator builds after 64
+  minutes, the three instrumented builds among them, so with coverage CI
+  would likely pass its 120-minute limit. Coverage is run by hand until its
+  instrumented builds are cheaper (fewer 384-lane tests, or more compile jobs
+  for the large builds once their memory is measured). `.ci/run` with lint,
+  elab, test, formal and mutants has not been timed to its end either; the
+  earlier serial figures (29 minutes for lint, elab and test, 22 for 38
+  mutant rows) and 12 added rows suggest 45 to 70 minutes on 8 idle
+  processors, which is an estimate and not a measurement, and 2 processors
+  would likely exceed the limit.
 - Still serial within CI: the model's case and vector generation, which
   the tests, the coverage runs and the mutant copies wait for, the
   verilation of each build, each simulation, the mutant rows' 384-lane
