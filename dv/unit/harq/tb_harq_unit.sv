@@ -499,19 +499,22 @@ module tb_harq_unit;
     if (c.partial() && got == loaded) begin
       return;
     end
+    // lanes are copied into 8-bit variables before they are compared and printed, because the
+    // simulator (Verilator 5.052) passes a lane of a wide column to a signed %d unmasked, with the
+    // next lanes as its upper bits
     for (int lane = 0; lane < LANES; lane++) begin
-      if (got[lane] != want[lane]) begin
+      logic signed [SOFT_W-1:0] got_lane;
+      logic signed [SOFT_W-1:0] want_lane;
+      got_lane  = got[lane];
+      want_lane = want[lane];
+      if (got_lane != want_lane) begin
         report($sformatf(
                "%s: bank column %0d lane %0d is %0d, expected %0d",
                c.name,
                col,
                lane,
-               $signed(
-                   got[lane]
-               ),
-               $signed(
-                   want[lane]
-               )
+               got_lane,
+               want_lane
                ));
         break;
       end
