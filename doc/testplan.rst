@@ -511,6 +511,43 @@ Tests
      - ``c_rule_e_range``
      - E_r range after the symbol count passes
 
+Unit tests of the core and the combiner
+---------------------------------------
+
+These benches drive one unit through its own ports and take their expected
+values from the bit-true model or from a reference written in the bench from
+the channel bank rules of the numerics chapter and the two-core section of
+the architecture chapter. Each is run with ``make run-<test>``.
+
+The channel memory bench instantiates ``uln_chan_mem`` for two cores with
+decoder read latencies of 2 and 3, at 32 and at 384 lanes side by side. The
+fill and combine ports are each fanned out to both cores as at the top level.
+The reference keeps every column of the four banks. A load-port read returns
+the column as it was before a write in the same cycle and after every
+earlier write, and the memory of the core not addressed must return zero.
+A decoder read returns +127 on the lanes from ``rd_lo`` up to ``rd_hi``, 0
+on the other lanes when ``rd_written`` is clear, and the stored value
+otherwise. Bank contents are taken as unknown after a reset until written
+again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``core_lanes32``
+     - The blocks of ``lanes32.blk`` on a 32-lane core, against the model's hard decisions, iteration counts and flags, with a kill of block 5 and of block 20 at its start and results held back 500 cycles.
+   * - ``core_bg1_z384``
+     - The blocks of ``large.blk`` on a 384-lane core, then the first one again at 8 iterations without early termination for the cycle count.
+   * - ``chan_mem_unit``
+     - Every column of every bank loaded through both load ports at once. Then on each port, core and bank a column read and written in every cycle, written and read in the next cycle, written twice and read, and read while its neighbour is written. Both load ports and both decoders busy on four different banks, with the fill and combine ports on one column of two banks of one core. A bank passed from the fill port to the combine port and on to the decoder in the first cycle each may use it (two cycles after the last write), and back to the fill port in the cycle after the last decoder read. 6,000 cycles of random traffic in which each bank goes from free to the fill port, to the combine port or straight on, to its decoder and back, with random columns, filler bounds and ``rd_written``. A reset after 40 cycles of that traffic, with accesses on both load ports and both decoders in the first cycle after it. Finally, with assertions switched off, the clashes on one bank: both load ports writing one column or two, both reading, and the fill port reading or writing beside a decoder read. The fill write must land and the fill read must return its column. The other access of a clash is not checked.
+   * - ``chan_mem_clash``
+     - One run per clash, each of which must be stopped by the named assertion of the bound checker: a fill and a combine read or write on one bank (``a_fill_comb_clash``), a fill read or write beside a decoder read (``a_bank_read_clash``, ``a_bank_written_while_read``), a decoder read of the bank a fill or combine write lands in (``a_bank_landing_while_read``), and a read of one load port on the bank the other one's write lands in (``a_fill_comb_clash``).
+   * - ``chan_mem_clash_comb``
+     - A combine read, and a combine write, beside a decoder read of the same bank, each of which must be stopped by an assertion of the bound checker. It fails, because the checker has no property for the combine port against a decoder read (see the known issues).
+   * - ``harq_unit``
+     - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values.
+
 Coverage of findings
 --------------------
 

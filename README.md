@@ -383,12 +383,18 @@ or a weakness, with its reason.
   Without a stored proof, the eqy proofs of the two waived rows take long:
   M23 took 1,746 s on four jobs and M39 4,326 s on six, both at a load
   average near 30.
-- `datapath_chan` leaves the combine port of the channel memory idle, so a
-  fault on that port is caught only through `harq_unit`.
-- In its bank column mismatch messages `harq_unit` prints some soft values
-  as 32-bit numbers (522133279, 0x1F1F1F1F, for one lane), although the
-  lanes compared are 8 bits wide. The messages were seen on mutant runs and
-  the cause was not looked into.
+- `chan_mem_clash_comb` fails. The bound checker of the channel memory
+  has no property for a combine-port read or write beside a decoder read of
+  the same bank, so neither clash stops the run, although the architecture
+  chapter has the checker flag any clash of the input path, the combiner and
+  the core. The combiner hands a bank to its core only after its pass, so no
+  higher-level test reaches the case. The test stays in
+  `dv/known_failing.txt`.
+- The combine port of the channel memory is driven by `chan_mem_unit`, but
+  the mutant table names `datapath_chan` for `uln_chan_mem.sv`, and that
+  test leaves the combine port idle. A row on a combine-port line would be
+  run against `datapath_chan` and, through the table, could survive a fault
+  that `chan_mem_unit` catches.
 - The HARQ lock proof took 45 to 776 s of wall time on a loaded machine
   (33 to 57 s alone). Its limit is 1,800 s, counted in processor time, and
   a smaller size, k-induction and one property at a time were each tried
