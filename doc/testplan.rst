@@ -540,7 +540,7 @@ again.
    * - ``core_bg1_z384``
      - The blocks of ``large.blk`` on a 384-lane core, then the first one again at 8 iterations without early termination for the cycle count.
    * - ``chan_mem_unit``
-     - Every column of every bank loaded through both load ports at once. Then on each port, core and bank a column read and written in every cycle, written and read in the next cycle, written twice and read, and read while its neighbour is written. Both load ports and both decoders busy on four different banks, with the fill and combine ports on one column of two banks of one core. A bank passed from the fill port to the combine port and on to the decoder in the first cycle each may use it (two cycles after the last write), and back to the fill port in the cycle after the last decoder read. 6,000 cycles of random traffic in which each bank goes from free to the fill port, to the combine port or straight on, to its decoder and back, with random columns, filler bounds and ``rd_written``. A reset after 40 cycles of that traffic, with accesses on both load ports and both decoders in the first cycle after it. Finally, with assertions switched off, the clashes on one bank: both load ports writing one column or two, both reading, and the fill port reading or writing beside a decoder read. The fill write must land and the fill read must return its column. The other access of a clash is not checked.
+     - Every column of every bank loaded through both load ports at once. Then on each port, core and bank a column read and written in every cycle, written and read in the next cycle, written twice and read, and read while its neighbour is written. Both load ports and both decoders busy on four different banks, with the fill and combine ports on one column of two banks of one core. A bank passed from the fill port to the combine port and on to the decoder in the first cycle each may use it (two cycles after the last write), and back to the fill port in the cycle after the last decoder read. 6,000 cycles of random traffic in which each bank goes from free to the fill port, to the combine port or straight on, to its decoder and back, with random columns, filler bounds and ``rd_written``. Between its two halves, a reset after 40 cycles of the same traffic, with accesses on both load ports and both decoders in the first cycle after it and every bank loaded again. Finally, with assertions switched off, the clashes on one bank: both load ports writing one column or two, both reading, and the fill port reading or writing beside a decoder read. The fill write must land and the fill read must return its column. The other access of a clash is not checked.
    * - ``chan_mem_clash``
      - One run per clash, each of which must be stopped by the named assertion of the bound checker: a fill and a combine read or write on one bank (``a_fill_comb_clash``), a fill read or write beside a decoder read (``a_bank_read_clash``, ``a_bank_written_while_read``), a decoder read of the bank a fill or combine write lands in (``a_bank_landing_while_read``), and a read of one load port on the bank the other one's write lands in (``a_fill_comb_clash``).
    * - ``chan_mem_clash_comb``

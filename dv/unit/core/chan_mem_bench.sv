@@ -792,12 +792,16 @@ module chan_mem_bench
   endtask
 
   function automatic void summary(string phase);
-    $display(
-        "chan lanes %0d %s: fill %0d writes %0d reads %0d checked, combine %0d writes %0d reads %0d checked, decoder %0d reads %0d checked (%0d lanes), %0d idle returns, %0d handovers, %0d errors",
-        LANES, phase, load_writes[FILL], load_reads[FILL], load_checked[FILL], load_writes[COMB],
-        load_reads[COMB], load_checked[COMB], decoder_reads[0] + decoder_reads[1],
-        decoder_checked[0] + decoder_checked[1], decoder_lanes_checked, idle_checked, handovers,
-        errors);
+    $display("chan lanes %0d %s: %0d errors", LANES, phase, errors);
+    for (int port = 0; port < PORTS; port++) begin
+      $display("  %s port: %0d writes, %0d reads, %0d reads checked", port_name(port),
+               load_writes[port], load_reads[port], load_checked[port]);
+    end
+    $display("  decoders: %0d reads, %0d checked, %0d lanes checked",
+             decoder_reads[0] + decoder_reads[1], decoder_checked[0] + decoder_checked[1],
+             decoder_lanes_checked);
+    $display("  %0d load-port returns checked for zero, %0d bank handovers", idle_checked,
+             handovers);
   endfunction
 
   function automatic void expect_all_returned();
