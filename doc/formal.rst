@@ -314,7 +314,11 @@ three run under the ``formal`` target only, with a limit of 30 minutes a
 task, because their run times pass two minutes. ``formal_harq_lock`` is a
 test with a limit of 30 minutes, as explained below. A limit is processor
 time of each solver process, and a task also stops after four times its
-limit in wall-clock time. Results and logs go to ``$(BUILD)/formal/``, one
+limit in wall-clock time, but not before an hour. Under the load of a
+clean-clone CI run (a load average near 30 on 8 processors) a solver gets
+about a quarter of a processor, and a wall-clock limit of 480 s stopped
+``formal_fe_slot`` and ``formal_fe_entry`` before their processor time
+was used. Results and logs go to ``$(BUILD)/formal/``, one
 verdict line a task in its ``.result`` file, and the trace of a failed proof
 is written to its folder as a VCD file.
 

@@ -544,7 +544,7 @@ again.
    * - ``chan_mem_clash``
      - One run per clash, each of which must be stopped by the named assertion of the bound checker: a fill and a combine read or write on one bank (``a_fill_comb_clash``), a fill read or write beside a decoder read (``a_bank_read_clash``, ``a_bank_written_while_read``), a decoder read of the bank a fill or combine write lands in (``a_bank_landing_while_read``), and a read of one load port on the bank the other one's write lands in (``a_fill_comb_clash``).
    * - ``chan_mem_clash_comb``
-     - A combine read, and a combine write, beside a decoder read of the same bank, each of which must be stopped by an assertion of the bound checker. It fails, because the checker has no property for the combine port against a decoder read (see the known issues).
+     - A combine read, and a combine write, beside a decoder read of the same bank, each of which must be stopped by the bound checker (``a_comb_read_clash``, ``a_comb_written_while_read``).
    * - ``harq_unit``
      - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values.
 

@@ -46,6 +46,7 @@ FORMAL_TASKS_llr_scale := prove
 # a test must finish within two minutes of processor time, the rest run under make formal only
 FORMAL_TEST_LIMIT := 120
 FORMAL_LONG_LIMIT := 1800
+FORMAL_WALL_MIN := 3600
 FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_slot fe_entry fe_handoff \
   fe_owner fe_ring fe_progress
 FORMAL_ONLY := fe_content fe_posted
@@ -64,8 +65,9 @@ TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 .PHONY: formal $(addprefix run-formal_,$(FORMAL_ALL))
 
 # one sby task, whose verdict line goes to its .result file. The limit is processor time of each
-# solver process, so that a loaded machine does not fail a proof, with four times as much wall-clock
-# time for a stalled one. A failed pdr run leaves only an aiger witness, so the trace is replayed
+# solver process, so that a loaded machine does not fail a proof. A stalled one is stopped after
+# four times as much wall-clock time, but never before FORMAL_WALL_MIN, because under a CI load of
+# about 30 on 8 processors a solver gets a quarter of one and 480 s stopped two-minute tasks. A failed pdr run leaves only an aiger witness, so the trace is replayed
 # with the yosys simulator, which is much faster here than the smt replay.
 define formal_task
 .PHONY: formal-task_$(1)_$(2)
@@ -75,7 +77,7 @@ formal-task_$(1)_$(2):
 	  echo "FAIL: formal_$(1) $(2): no proof file" | tee $(FORMAL_BUILD)/$(1)_$(2).result; exit 1; fi
 	@dir=$(FORMAL_BUILD)/$(1)_$(2); \
 	start=$$$$(date +%s); \
-	( ulimit -t $(FORMAL_LIMIT_$(1)); timeout $$$$((4 * $(FORMAL_LIMIT_$(1)))) \
+	( ulimit -t $(FORMAL_LIMIT_$(1)); timeout $$$$(( 4 * $(FORMAL_LIMIT_$(1)) > $(FORMAL_WALL_MIN) ? 4 * $(FORMAL_LIMIT_$(1)) : $(FORMAL_WALL_MIN) )) \
 	  $(SBY) -f -d $$$$dir formal/$(FORMAL_SBY_$(1)).sby $(2) > $$$$dir.log 2>&1 ); status=$$$$?; \
 	seconds=$$$$(( $$$$(date +%s) - start )); \
 	if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $$$$dir.log; then \

@@ -81,6 +81,14 @@ module uln_datapath_chk_chan
   a_fill_comb_clash :
   assert property (@(posedge clk) disable iff (!rst_n) (fill_banks & comb_banks) == '0);
 
+  a_comb_read_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(comb_rd_hit && rd_en && (comb_rd_bank == rd_bank)));
+
+  a_comb_written_while_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(comb_wr_hit && rd_en && (comb_wr_bank == rd_bank)));
+
   a_fill_rd_col :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_rd_hit |-> fill_rd_col < COL_W'(MAX_COLS));

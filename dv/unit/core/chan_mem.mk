@@ -10,8 +10,8 @@ CHAN_MEM_CLASHES := fill_comb_read:a_fill_comb_clash fill_comb_write:a_fill_comb
   fill_read_core:a_bank_read_clash fill_write_core:a_bank_written_while_read \
   fill_landing_core:a_bank_landing_while_read comb_landing_core:a_bank_landing_while_read \
   fill_landing_comb:a_fill_comb_clash comb_landing_fill:a_fill_comb_clash
-# the combiner against a decoder read, for which the checker has no property yet
-CHAN_MEM_COMB_CLASHES := comb_read_core:u_datapath_chk comb_write_core:u_datapath_chk
+# the combiner against a decoder read of the same bank
+CHAN_MEM_COMB_CLASHES := comb_read_core:a_comb_read_clash comb_write_core:a_comb_written_while_read
 
 TESTS += chan_mem_unit chan_mem_clash chan_mem_clash_comb
 

@@ -383,13 +383,6 @@ or a weakness, with its reason.
   Without a stored proof, the eqy proofs of the two waived rows take long:
   M23 took 1,746 s on four jobs and M39 4,326 s on six, both at a load
   average near 30.
-- `chan_mem_clash_comb` fails. The bound checker of the channel memory
-  has no property for a combine-port read or write beside a decoder read of
-  the same bank, so neither clash stops the run, although the architecture
-  chapter has the checker flag any clash of the input path, the combiner and
-  the core. The combiner hands a bank to its core only after its pass, so no
-  higher-level test reaches the case. The test stays in
-  `dv/known_failing.txt`.
 - The combine port of the channel memory is driven by `chan_mem_unit`, but
   the mutant table names `datapath_chan` for `uln_chan_mem.sv`, and that
   test leaves the combine port idle. A row on a combine-port line would be
