@@ -31,6 +31,11 @@ module uln_layer_sched
   localparam int unsigned DIV_W = 12;
   localparam int unsigned POS_W = 16;
 
+  // A shift is below the largest lifting size that fits LANES, and a fill bound is at most LANES,
+  // so both are kept at these widths up to the output, which widens them again.
+  localparam int unsigned SHIFT_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned FILL_W = $clog2(LANES + 1);
+
   typedef enum logic [1:0] {
     WALK_IDLE,
     WALK_FIND,
@@ -38,18 +43,36 @@ module uln_layer_sched
     WALK_RUN
   } walk_state_e;
 
+  // queued read
+  // The queue keeps only what the walk and the shift pipeline work out. The column, rank, write
+  // index and layer are table lookups on the edge, made again at the queue output.
   typedef struct packed {
-    read_entry_t entry;
+    logic [EDGE_W-1:0] edge_id;
+    logic [SHIFT_W-1:0] shift;
+    logic [SHIFT_W-1:0] rotate;
+    logic use_app;
+    logic written;
+    logic [FILL_W-1:0] fill_lo;
+    logic [FILL_W-1:0] fill_hi;
+    logic first;
+    logic last;
+    logic attempt_last;
+    logic [ITER_W-1:0] sweep;
+  } queued_t;
+
+  typedef struct packed {
+    queued_t entry;
+    logic [COL_W-1:0] col;
     logic [READ_INDEX_W-1:0] index;
-    logic [8:0] raw;
-    logic [DIV_W-1:0] rest;
-    logic [6:0] low;
+    logic [SHIFT_W-1:0] raw;
+    logic [SHIFT_W-1:0] rest;
+    logic [SHIFT_W-1:0] low;
     logic [10:0] part_lo;
     logic [10:0] part_hi;
     logic [POS_W-1:0] col_pos;
     logic signed [POS_W:0] fill_lo;
     logic signed [POS_W:0] fill_hi;
-    logic signed [ZC_W:0] diff;
+    logic signed [SHIFT_W:0] diff;
   } stage_t;
 
   // shift coefficients reduced to the lifting sizes this build runs
@@ -68,18 +91,29 @@ module uln_layer_sched
       set_span(7)
   };
 
-  logic [8:0] bg1_shift[uln_code_rom_pkg::BG1_EDGES][SETS];
-  logic [8:0] bg2_shift[uln_code_rom_pkg::BG2_EDGES][SETS];
+  logic [SHIFT_W-1:0] bg1_shift[uln_code_rom_pkg::BG1_EDGES][SETS];
+  logic [SHIFT_W-1:0] bg2_shift[uln_code_rom_pkg::BG2_EDGES][SETS];
 
   for (genvar set = 0; set < SETS; set++) begin : g_set
     for (genvar edge_id = 0; edge_id < uln_code_rom_pkg::BG1_EDGES; edge_id++) begin : g_bg1
       assign bg1_shift[edge_id][set] = (SPAN[set] == 0) ? '0
-          : 9'(int'(BG1_EDGE_SHIFT[edge_id][set]) % SPAN[set]);
+          : SHIFT_W'(int'(BG1_EDGE_SHIFT[edge_id][set]) % SPAN[set]);
     end
     for (genvar edge_id = 0; edge_id < uln_code_rom_pkg::BG2_EDGES; edge_id++) begin : g_bg2
       assign bg2_shift[edge_id][set] = (SPAN[set] == 0) ? '0
-          : 9'(int'(BG2_EDGE_SHIFT[edge_id][set]) % SPAN[set]);
+          : SHIFT_W'(int'(BG2_EDGE_SHIFT[edge_id][set]) % SPAN[set]);
     end
+  end
+
+  // layer of each edge, the last layer whose first edge is not above it
+  logic [LAYER_W-1:0] bg1_edge_layer[uln_code_rom_pkg::BG1_EDGES];
+  logic [LAYER_W-1:0] bg2_edge_layer[uln_code_rom_pkg::BG2_EDGES];
+
+  for (genvar edge_id = 0; edge_id < uln_code_rom_pkg::BG1_EDGES; edge_id++) begin : g_bg1_layer
+    assign bg1_edge_layer[edge_id] = LAYER_W'(layer_of_edge(1'b0, edge_id));
+  end
+  for (genvar edge_id = 0; edge_id < uln_code_rom_pkg::BG2_EDGES; edge_id++) begin : g_bg2_layer
+    assign bg2_edge_layer[edge_id] = LAYER_W'(layer_of_edge(1'b1, edge_id));
   end
 
   walk_state_e state;
@@ -91,7 +125,6 @@ module uln_layer_sched
   logic next_fresh;
   logic [LAYER_W-1:0] found_pos;
   logic found_wrap;
-  logic [LAYER_W-1:0] layer;
   logic [RANK_W-1:0] degree;
   logic [READ_INDEX_W-1:0] index;
   logic [RANK_W-1:0] read_pos;
@@ -102,7 +135,7 @@ module uln_layer_sched
   logic final_layer;
   logic fifo_pop;
   logic [MAX_COLS-1:0] seen;
-  logic [ZC_W-1:0] rotation[MAX_COLS];
+  logic [SHIFT_W-1:0] rotation[MAX_COLS];
   stage_t stage[STAGES];
   logic [STAGES-1:0] stage_valid;
   logic [MAX_ROWS-1:0] active_next;
@@ -160,7 +193,6 @@ module uln_layer_sched
       next_pos <= '0;
       next_wrap <= 1'b0;
       next_fresh <= 1'b0;
-      layer <= '0;
       degree <= '0;
       index <= '0;
       read_pos <= '0;
@@ -184,7 +216,6 @@ module uln_layer_sched
         WALK_LOAD: begin
           from_start <= 1'b0;
           pos <= next_pos;
-          layer <= rom_order(bg2, next_pos);
           degree <= rom_order_degree(bg2, next_pos);
           index <= READ_INDEX_W'(rom_order_base(bg2, next_pos));
           read_pos <= '0;
@@ -200,7 +231,6 @@ module uln_layer_sched
               state <= WALK_IDLE;
             end else begin
               pos <= next_pos;
-              layer <= rom_order(bg2, next_pos);
               degree <= rom_order_degree(bg2, next_pos);
               index <= READ_INDEX_W'(rom_order_base(bg2, next_pos));
               read_pos <= '0;
@@ -237,8 +267,6 @@ module uln_layer_sched
   // walk output
   always_ff @(posedge clk) begin
     stage[0].entry <= '0;
-    stage[0].entry.layer <= layer;
-    stage[0].entry.first_sweep <= (sweep == ITER_W'(1));
     stage[0].entry.first <= (read_pos == '0);
     stage[0].entry.last <= (read_pos == degree - 1'b1);
     stage[0].entry.attempt_last <= (read_pos == degree - 1'b1) && final_layer;
@@ -246,7 +274,7 @@ module uln_layer_sched
     stage[0].index <= index;
   end
 
-  // read edge, then its column, rank and raw shift
+  // read edge, then its column and raw shift
   always_ff @(posedge clk) begin
     stage[1] <= stage[0];
     stage[1].entry.edge_id <= rom_read_edge(bg2, stage[0].index);
@@ -254,9 +282,7 @@ module uln_layer_sched
 
   always_ff @(posedge clk) begin
     stage[2] <= stage[1];
-    stage[2].entry.col <= rom_edge_col(bg2, stage[1].entry.edge_id);
-    stage[2].entry.rank <= rom_edge_rank(bg2, stage[1].entry.edge_id);
-    stage[2].entry.write_index <= rom_edge_write_index(bg2, stage[1].entry.edge_id);
+    stage[2].col <= rom_edge_col(bg2, stage[1].entry.edge_id);
     stage[2].raw <= bg2 ? bg2_shift[BG2_EDGE_W'(stage[1].entry.edge_id)][set_idx]
         : bg1_shift[stage[1].entry.edge_id][set_idx];
   end
@@ -264,13 +290,13 @@ module uln_layer_sched
   // split the raw shift at bit j and start the column position product
   always_ff @(posedge clk) begin
     logic [10:0] col_wide;
-    col_wide = 11'(stage[2].entry.col);
+    col_wide = 11'(stage[2].col);
     stage[3] <= stage[2];
-    stage[3].rest <= DIV_W'(stage[2].raw >> zc_j);
-    stage[3].low <= 7'(stage[2].raw & ((9'd1 << zc_j) - 1'b1));
+    stage[3].rest <= stage[2].raw >> zc_j;
+    stage[3].low <= stage[2].raw & SHIFT_W'((9'd1 << zc_j) - 1'b1);
     stage[3].part_lo <= (zc_a[0] ? col_wide : '0) + (zc_a[1] ? col_wide << 1 : '0);
     stage[3].part_hi <= (zc_a[2] ? col_wide << 2 : '0) + (zc_a[3] ? col_wide << 3 : '0);
-    stage[3].entry.written <= written[stage[2].entry.col];
+    stage[3].entry.written <= written[stage[2].col];
   end
 
   // raw shift modulo a by restoring subtraction, one multiple of a per stage
@@ -280,8 +306,8 @@ module uln_layer_sched
       logic [DIV_W-1:0] multiple;
       multiple = DIV_W'(zc_a) << SHIFT_AMOUNT;
       stage[4+step] <= stage[3+step];
-      if (stage[3+step].rest >= multiple) begin
-        stage[4+step].rest <= stage[3+step].rest - multiple;
+      if (DIV_W'(stage[3+step].rest) >= multiple) begin
+        stage[4+step].rest <= SHIFT_W'(DIV_W'(stage[3+step].rest) - multiple);
       end
       if (step == 0) begin
         stage[4+step].col_pos <= POS_W'(stage[3+step].part_lo + stage[3+step].part_hi);
@@ -308,19 +334,19 @@ module uln_layer_sched
   // reduced shift, then the difference to the rotation the column is stored with
   always_ff @(posedge clk) begin
     stage[MOD_STEPS+4] <= stage[MOD_STEPS+3];
-    stage[MOD_STEPS+4].entry.shift <= ZC_W'((stage[MOD_STEPS+3].rest << zc_j)
-                                          | DIV_W'(stage[MOD_STEPS+3].low));
+    stage[MOD_STEPS+4].entry.shift <= SHIFT_W'((stage[MOD_STEPS+3].rest << zc_j)
+                                             | stage[MOD_STEPS+3].low);
   end
 
   always_ff @(posedge clk) begin
     logic [COL_W-1:0] col;
-    col = stage[MOD_STEPS+4].entry.col;
+    col = stage[MOD_STEPS+4].col;
     stage[MOD_STEPS+5] <= stage[MOD_STEPS+4];
     stage[MOD_STEPS+5].entry.use_app <= seen[col];
     stage[MOD_STEPS+5].diff <= $signed(
         {1'b0, stage[MOD_STEPS+4].entry.shift}
     ) - $signed(
-        {1'b0, seen[col] ? rotation[col] : ZC_W'(0)}
+        {1'b0, seen[col] ? rotation[col] : SHIFT_W'(0)}
     );
   end
 
@@ -329,29 +355,30 @@ module uln_layer_sched
     if (!rst_n || start) begin
       seen <= '0;
     end else if (stage_valid[MOD_STEPS+4]) begin
-      seen[stage[MOD_STEPS+4].entry.col] <= 1'b1;
+      seen[stage[MOD_STEPS+4].col] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid[MOD_STEPS+4]) begin
-      rotation[stage[MOD_STEPS+4].entry.col] <= stage[MOD_STEPS+4].entry.shift;
+      rotation[stage[MOD_STEPS+4].col] <= stage[MOD_STEPS+4].entry.shift;
     end
   end
 
   // wrap the difference into 0..zc-1 and queue the entry
-  read_entry_t fifo_in;
+  queued_t fifo_in;
+  queued_t fifo_out;
 
   always_comb begin
     fifo_in = stage[STAGES-1].entry;
     fifo_in.rotate = (stage[STAGES-1].diff < 0) ?
-        ZC_W'(stage[STAGES-1].diff + $signed({1'b0, zc})) : ZC_W'(stage[STAGES-1].diff);
+        SHIFT_W'(stage[STAGES-1].diff + $signed({1'b0, zc})) : SHIFT_W'(stage[STAGES-1].diff);
   end
 
   // the credit count bounds the fifo, so its level and push ready are not needed
   /* verilator lint_off PINCONNECTEMPTY */
   uln_fifo #(
-      .WIDTH($bits(read_entry_t)),
+      .WIDTH($bits(queued_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .clk(clk),
@@ -361,10 +388,32 @@ module uln_layer_sched
       .push_data(fifo_in),
       .pop_valid(out_valid),
       .pop_ready(out_ready),
-      .pop_data(out_entry),
+      .pop_data(fifo_out),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // edge tables at the queue output
+  always_comb begin
+    out_entry = '0;
+    out_entry.layer = bg2 ? bg2_edge_layer[BG2_EDGE_W'(fifo_out.edge_id)]
+        : bg1_edge_layer[fifo_out.edge_id];
+    out_entry.edge_id = fifo_out.edge_id;
+    out_entry.write_index = rom_edge_write_index(bg2, fifo_out.edge_id);
+    out_entry.rank = rom_edge_rank(bg2, fifo_out.edge_id);
+    out_entry.col = rom_edge_col(bg2, fifo_out.edge_id);
+    out_entry.shift = ZC_W'(fifo_out.shift);
+    out_entry.rotate = ZC_W'(fifo_out.rotate);
+    out_entry.use_app = fifo_out.use_app;
+    out_entry.written = fifo_out.written;
+    out_entry.fill_lo = LANE_W'(fifo_out.fill_lo);
+    out_entry.fill_hi = LANE_W'(fifo_out.fill_hi);
+    out_entry.first_sweep = (fifo_out.sweep == ITER_W'(1));
+    out_entry.first = fifo_out.first;
+    out_entry.last = fifo_out.last;
+    out_entry.attempt_last = fifo_out.attempt_last;
+    out_entry.sweep = fifo_out.sweep;
+  end
 
   function automatic int unsigned set_span(input int unsigned set);
     set_span = 0;
@@ -375,14 +424,24 @@ module uln_layer_sched
     end
   endfunction
 
-  function automatic logic [LANE_W-1:0] sat_lanes(input logic signed [POS_W:0] value);
+  function automatic logic [FILL_W-1:0] sat_lanes(input logic signed [POS_W:0] value);
     if (value <= 0) begin
       return '0;
     end
     if (value >= $signed((POS_W + 1)'(LANES))) begin
-      return LANE_W'(LANES);
+      return FILL_W'(LANES);
     end
-    return LANE_W'(value);
+    return FILL_W'(value);
+  endfunction
+
+  function automatic int unsigned layer_of_edge(input bit second_graph, input int unsigned edge_id);
+    layer_of_edge = 0;
+    for (int layer = 0; layer < int'(second_graph ? BG2_LAYERS : BG1_LAYERS); layer++) begin
+      if ((second_graph ? int'(BG2_EDGE_BASE[layer]) : int'(BG1_EDGE_BASE[layer])) <= int'(edge_id))
+      begin
+        layer_of_edge = layer;
+      end
+    end
   endfunction
 
 endmodule
