@@ -115,4 +115,66 @@ while {[llength $pending]} {
 puts $out "port sinks [llength $port_sinks] not buffers $port_other"
 puts $out "tree nets $tree_nets buffers $tree_buffers largest fanout $tree_fanout limit 64"
 
+# hold buffers per unit
+# The repair names its hold buffers hold<n>. Each is counted at the unit of the first pin behind
+# its chain that is not another hold buffer, and a top-level sink is an input buffer of a port.
+proc is_hold_buffer {inst} {
+  return [regexp {(^|/)hold[0-9]+$} [$inst getName]]
+}
+
+proc hold_sink_unit {inst} {
+  set visited 0
+  while {$visited < 1000} {
+    incr visited
+    set next ""
+    foreach output [$inst getITerms] {
+      if {![$output isOutputSignal] || [$output getNet] == "NULL"} {
+        continue
+      }
+      foreach sink [net_sinks [$output getNet]] {
+        if {[is_hold_buffer [$sink getInst]]} {
+          set next [$sink getInst]
+          continue
+        }
+        set parts [split [[$sink getInst] getName] "/"]
+        if {[llength $parts] == 1} {
+          return ports
+        }
+        if {[llength $parts] == 2} {
+          return [lindex $parts 0]
+        }
+        return [join [lrange $parts 0 1] "/"]
+      }
+      foreach bterm [[$output getNet] getBTerms] {
+        return ports
+      }
+    }
+    if {$next == ""} {
+      return unconnected
+    }
+    set inst $next
+  }
+  return unconnected
+}
+
+puts $out "\n== hold buffers per unit"
+array set hold_count {}
+set hold_total 0
+foreach inst [$block getInsts] {
+  if {![is_hold_buffer $inst]} {
+    continue
+  }
+  set unit [hold_sink_unit $inst]
+  regsub {\[[0-9]+\].*$} $unit {} unit
+  if {![info exists hold_count($unit)]} {
+    set hold_count($unit) 0
+  }
+  incr hold_count($unit)
+  incr hold_total
+}
+foreach unit [lsort [array names hold_count]] {
+  puts $out [format "%-32s %6d" $unit $hold_count($unit)]
+}
+puts $out [format "%-32s %6d" total $hold_total]
+
 close $out
