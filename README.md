@@ -128,13 +128,49 @@ OpenROAD flow on ASAP7. It reads `syn/config.mk` and `syn/constraint.sdc` as
 differ, so the clock, the I/O budget and the macro list are those of the
 full build. Thirteen is the smallest lane count at which the per-edge sign
 RAM and the Q RAM hold more than 4,096 bits and are mapped to register-file
-macros. At 8 lanes both stay flip-flops and the core synthesizes to 79,172
-cells, against 57,049 at 13 lanes. Layout run time and memory grow with the
-cell count, so the smallest core that keeps every RAM in a macro is placed.
+macros. At 8 lanes both stay flip-flops and the core synthesized to 79,172
+cells, against 57,049 at 13 lanes, both on the RTL before the scheduler change
+below. Layout run time and memory grow with the cell count, so the smallest
+core that keeps every RAM in a macro is placed.
 The lane count is set with `PNR_LANES`. The flow runs on four threads
 (`PNR_THREADS`) under a 16 GB virtual memory cap, with timing-driven global
 placement turned off. The timing repairs after placement, after the clock
 tree and after global routing run as the flow sets them, on both corners.
+
+The layer scheduler does not grow with the lanes except through the lifting
+sizes it has to serve, so at the layout's lane count it keeps shifts,
+rotations and fill bounds only as wide as the largest lifting size that fits
+(4 bits at 13 lanes, 9 at 384). Its 20-entry read queue holds 36 bits per
+entry at 13 lanes and 56 at 384 instead of the 85-bit read entry, and the
+column, rank, write index and layer are looked up on the edge at the queue
+output. The queue depth and every pipeline stage are unchanged, so the core
+runs the same cycles per block. The 13-lane core is 52,539 cells from
+synthesis with this change, against 58,911 before it (`make synth-core
+SYN_CORE_LANES=13`).
+
+The hold repair after the clock tree inserts most of its buffers on paths
+from the block's input ports. `syn/constraint.sdc` gives every data input a
+minimum delay of 111 ps after the ideal clock edge, but inside the block the
+propagated clock reaches the flip-flops 320 to 330 ps (BC) and 470 to 480 ps
+(WC) after the clock port and the RAM macros up to 440 ps (BC), and the
+clock insertion of the flip-flop that drives the input outside is not
+modelled. Every input that reaches a register or a macro through little logic
+then needs 200 to 300 ps more delay, and the repair puts it in as buffers.
+The rest sit in front of RAM macro pins driven straight from flip-flops. The
+flow builds the macros their own clock tree, which reaches them 50 to 130 ps
+after the register tree at BC, and the register-file macro models have a hold
+time of 50 ps on every input against a clock-to-output of about 54 ps. No
+path from one flip-flop to another violates hold before the repair. The
+figures come from the 13-lane layout below, before the repair, with the
+flow's own clock tree commands run again on its placed database. The hold
+buffers per unit are listed by `syn/report_pnr.tcl` (see the results).
+
+| Hold endpoints before the repair, BC | Endpoints | Worst slack (ps) |
+|---|---|---|
+| input port to a channel bank macro (fill and combiner write data) | 272 | -303 |
+| input port to a flip-flop (block parameters, written mask, scheduler, unload, CRC) | 437 | -188 |
+| flip-flop to a RAM macro pin (APP, check-message, Q, sign and info RAMs) | 581 | -111 |
+| flip-flop to flip-flop | 0 | |
 
 After the flow, `syn/report_pnr.tcl` reads the final database with the
 flow's extracted parasitics and propagated clocks, and `scripts/pnr_check.py`
@@ -218,6 +254,9 @@ RTL core at the layout's lane count.
 | One read client of the data mover at 200 cycles of memory latency | 0.998 beats per cycle | one beat per cycle | `make run-dma_unit` |
 | Synthesis, one core at 32, 128 and 192 lanes, slow corner, data pins | 95,801, 235,963 and 313,764 cells; worst slack +860, +459 and +47 ps at 2,222 ps | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=n` |
 | Layout, one decoder core at 13 lanes, after the clock tree, placement parasitics, propagated clock at 2,222 ps | 57,049 cells from synthesis, 75,485 standard cells after 11,796 hold buffers, 19 macros, 44.7 percent utilization of 31,114 um2; no unplaced instance; worst setup slack +135.5 ps at WC and +611.5 ps at BC, TNS 0; worst hold slack +48.6 ps at WC and -0.6 ps at BC (TNS -1.3 ps); `rst_n` drives one buffer of a 26-buffer tree, largest fanout 15 | no negative setup or hold slack at WC and BC | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
+| Hold buffers of that layout by the unit of the pin each chain feeds | 11,796: 3,417 between input ports and their input buffers, 1,531 at core control registers, 4,706 in the channel banks (2,531 at flip-flops and 2,175 at macro pins), 838 at the APP RAM, 556 at the check-message RAM, 442 at the Q RAM, 175 at the sign RAM, 100 in the unload, 18 in the issue, 11 at the info RAM and 2 in the CRC | | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
+| Hold endpoints of that layout before the repair, with the flow's clock tree commands run again on its placed database | 1,290 at BC (worst -303.0 ps, TNS -145,819 ps) and 828 at WC (worst -365.8 ps, TNS -158,246 ps, as the flow's own repair log gives); 709 start at an input port and 581 end at a macro pin fed by a flip-flop, none is from flip-flop to flip-flop (table above) | no negative hold slack after the repair | OpenROAD on `3_place.odb` of the `make pnr` run, by hand |
+| Synthesis, one core at 13 lanes, slow corner | 52,539 cells, of which the layer scheduler with its read queue is 13,770; 58,911 before the scheduler change (scheduler and queue 20,175) | below 40,000, so the core is placed whole | `make synth-core SYN_CORE_LANES=13` |
 | Layout after global routing, global-route parasitics, worst of WC and BC | 75,506 standard cells; all 72,908 nets routed globally with no overflow, 624,156 um; worst setup slack +0.5 ps and worst hold slack +0.7 ps, no negative total; no antenna violation; 51 minutes, peak memory 2.1 GB | no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
 | Layout to the end, routed | not finished: detailed routing was ended by signal 9 twice, after about a minute at a 10 GB address-space cap and after 43 minutes without a cap at a peak of 11.8 GB (10 percent of the first iteration done, no violations), both while other builds shared the machine; the best figure is the global route above | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
@@ -292,12 +331,24 @@ or a weakness, with its reason.
   issue change. Setup and hold slack within 1 ps of zero after global
   routing may turn negative with routed parasitics. The cap in `syn/pnr.mk`
   was raised from 10 to 16 GB after these runs.
-- The 13-lane core is 57,049 cells from synthesis, above the 40,000 at
-  which a block is placed whole, and the repair after the clock tree adds
-  11,796 hold buffers for 1,292 endpoints with hold violations. Where they
-  sit has not been analysed. The scheduler's read FIFO (20 full read
-  entries, 8,925 cells) is the largest part left that does not scale with
-  the lanes.
+- The 13-lane core is 52,539 cells from synthesis (`make synth-core
+  SYN_CORE_LANES=13`), still above the 40,000 at which a block is placed
+  whole, and no layout of it has run. The largest blocks besides the
+  scheduler (13,770) are the drain (6,935), the minimum search (6,425), the
+  unload (5,734), the CRC (4,142), the issue (4,140) and the channel banks
+  (3,997). The unload keeps a 68-column rotation table at the full 9-bit
+  shift width, which at 13 lanes needs 4 bits. Because the core is
+  synthesized one module at a time, the constant upper bits that the
+  scheduler now hands the issue at 13 lanes are not removed inside the
+  issue.
+- Most of the 11,796 hold buffers of the first layout come from the I/O
+  budget of `syn/constraint.sdc` (see Layout): the minimum input delay of
+  111 ps does not include the clock insertion of the flip-flop that drives
+  the input, while the block's own clock tree is 320 to 480 ps deep. Inside
+  the full build these inputs come from flip-flops on the same clock tree.
+  The constraint is unchanged, and the flop-to-macro share (about 2,000
+  buffers) comes from the flow's separate macro clock tree and the 50 ps
+  hold time of the macro models.
 - Filling a bank and running the HARQ pass in series takes 1,480 cycles at
   the top level at Zc 384 and E_r = 64,000 (`make run-tb_fill_harq`, quiet
   memory), 4 above half a block time (1,476), and 1,545 to 1,631 in the
