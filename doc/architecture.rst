@@ -544,8 +544,14 @@ code table. A column is read from the channel bank until its first write in
 the attempt, and from the APP memory after that, so the APP memory is never
 cleared. The shifter rotates by the difference between the layer's shift and
 the column's stored rotation, held in a per-column register. Raw shift
-coefficients are reduced modulo Zc at block start by conditional
-subtraction, with Zc written as a times 2 to the j. The minimum search
+coefficients are reduced modulo Zc in the read pipeline, one edge per
+cycle, with Zc written as a times 2 to the j: the coefficient is split at
+bit j and its upper part is reduced modulo a by restoring subtraction, one
+multiple of a per stage. The scheduler's read queue keeps only what this
+pipeline works out (the shift difference, the rotation and the fill
+bounds, each as wide as the largest lifting size that fits ``LANES``), and
+the column, rank, write index and layer are looked up again from the edge
+at the queue output. The minimum search
 subtracts the old check message, which reads as zero in the first sweep of
 each attempt, writes Q and the read-time hard decision into a Q buffer slot,
 and tracks min1, min2, the index and the sign parity with the offset applied
