@@ -128,5 +128,11 @@ bind uln_tb_segment uln_enc_cover u_enc_cover (
 bind uln_enc_path uln_enc_out_cover u_enc_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .kill_write(((out_state == OUT_REQ) || (out_state == OUT_DATA)) && kill[out_slot])
+    .kill(kill),
+    .req_valid(coded_wr.req_valid),
+    .req_ready(coded_wr.req_ready),
+    .req_slot(coded_wr.req_slot),
+    .dat_valid(coded_wr.dat_valid),
+    .dat_ready(coded_wr.dat_ready),
+    .dat_last(coded_wr.dat_last)
 );
