@@ -136,3 +136,19 @@ bind uln_enc_path uln_enc_out_cover u_enc_cover (
     .dat_ready(coded_wr.dat_ready),
     .dat_last(coded_wr.dat_last)
 );
+
+bind uln_top uln_job_cover #(
+    .HARQ_EN(HARQ_EN)
+) u_job_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_job(slot_job),
+    .dispatch_fire(dispatch.valid && dispatch.ready),
+    .dispatch_slot(dispatch.slot),
+    .done_fire(job_done.valid && job_done.ready),
+    .done_slot(job_done.slot),
+    .done_status(job_done.result.status),
+    .abort_kill(u_fe.u_job_table.kill_by_abort),
+    .harq_write_fire(harq_wr[0].req_valid && harq_wr[0].req_ready),
+    .harq_write_slot(harq_wr[0].req_slot)
+);

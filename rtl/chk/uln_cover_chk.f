@@ -6,4 +6,5 @@ rtl/chk/uln_harq_cover.sv
 rtl/chk/uln_rr_cover.sv
 rtl/chk/uln_enc_cover.sv
 rtl/chk/uln_enc_out_cover.sv
+rtl/chk/uln_job_cover.sv
 rtl/chk/uln_cover_bind.sv
