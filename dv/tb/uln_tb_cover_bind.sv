@@ -16,6 +16,7 @@ bind uln_top uln_tb_cover #(
     .awid(m_axi_data_awid),
     .awvalid(m_axi_data_awvalid),
     .awready(m_axi_data_awready),
+    .wstrb(m_axi_data_wstrb),
     .wlast(m_axi_data_wlast),
     .wvalid(m_axi_data_wvalid),
     .wready(m_axi_data_wready),
@@ -29,6 +30,7 @@ bind uln_top uln_tb_cover #(
     .READ_IDS (16'h0001),
     .WRITE_IDS(16'h0002),
     .CODED_ID (15),
+    .RECORDS  (0),
     .ID_ORDER (0)
 ) u_tb_harq_cover (
     .clk(clk),
@@ -44,6 +46,7 @@ bind uln_top uln_tb_cover #(
     .awid(m_axi_harq_awid),
     .awvalid(m_axi_harq_awvalid),
     .awready(m_axi_harq_awready),
+    .wstrb(m_axi_harq_wstrb),
     .wlast(m_axi_harq_wlast),
     .wvalid(m_axi_harq_wvalid),
     .wready(m_axi_harq_wready),
