@@ -4,6 +4,7 @@ import sys
 from dv.model import code, gen, job as jobmodel, params
 
 SEED = 5000
+CODED_LONG_G = 196_608
 
 
 def tail_bytes(tbs):
@@ -20,6 +21,13 @@ def build(vs):
         if seg.c != 1 or seg.zc > 32 or tail_bytes(tbs) + 2 <= 64:
             raise AssertionError(f"A = {tbs} does not spill the TB CRC at 32 lanes")
         vs.encode("cover.vec", job, 100 + salt)
+
+    # coded output of about 24 KB at Zc 32, many bursts longer than the write buffering
+    job = J(tbs=672, qm=2, rv=2, g=CODED_LONG_G)
+    seg = params.segment(job.tbs, job.bg)
+    if seg.c != 1 or seg.zc != 32:
+        raise AssertionError(f"A = {job.tbs} is not one Zc 32 block")
+    vs.encode("cover_coded.vec", job, 200)
 
 
 def main(argv=None):
