@@ -208,17 +208,17 @@ Tests
    * - ``tb_bus_error_fetch``
      - 32
      - SLVERR on the second descriptor of a ring, DECERR on another ring. FETCH_ERROR, the GLOBAL_ERROR queue bit, IRQ_STATUS.ERROR and ``irq`` are set, CONS and SEQ stay, other rings run, and ERROR cannot be cleared in IRQ_STATUS. Clearing FETCH_ERROR in the ring's STATUS clears the GLOBAL_ERROR bit and the other way round, and the ring resumes at the same descriptor.
-     - ``g_id[0].g_read.c_error`` (data)
+     - ``g_read0.c_error`` (data)
      - fetch error
    * - ``tb_bus_error_job``
      - 32
      - One error response each on an LLR read, a CSI read, a payload write and a report write of a job with three jobs queued behind it and one on another ring, chosen by address, and one on the second LLR burst of a job chosen by ID and burst count. The job completes with bus error, the others match the model, and the time from the error to the record is printed and bounded by 50,000 cycles.
-     - ``g_id[1]`` and ``g_id[2]`` read, ``g_id[4]`` and ``g_id[6]`` write errors (data)
+     - ``g_read1`` and ``g_read2``, ``g_write4`` and ``g_write6`` errors (data)
      - R1 (single-block jobs)
    * - ``tb_bus_error_cpl``
      - 32
      - SLVERR on the second completion record. GLOBAL_ERROR bit 0 and ``irq`` are set, CPL_PROD stays at the failed record, no record is written for 20,000 cycles nor after the bit is cleared, and after a reset a new job completes.
-     - ``g_id[7].g_write.c_error`` (data)
+     - ``g_write7.c_error`` (data)
      - completion write error
    * - ``tb_abort``
      - 32
@@ -253,7 +253,7 @@ Tests
    * - ``tb_reset_traffic``
      - 32
      - Reset while reads are open, and again in the middle of a write burst, with the memory model ports reset too. A read and a write in the first cycle after reset, reset values, no burst for 500 cycles, then new jobs complete.
-     - ``c_reset_in_write`` (data)
+     - ``c_reset_in_write``, ``g_records.c_first_record_after_busy_reset`` (data)
      - R3 (reset in mid-traffic)
    * - ``tb_rand_init``
      - 32
@@ -383,7 +383,7 @@ Tests
    * - ``tb_harq_combine``
      - full 32
      - Processes 1 and 2 in two rings with a decode job, random ready and latency on both masters, then the pairs again on process 101 in one ring and on process 65,535 from two rings.
-     - ``c_harq_combine``, ``c_combining``
+     - ``c_harq_combine``, ``c_combining``, ``c_harq_fail_then_pass``
      - HARQ combining, RV 0 then RV 2
    * - ``tb_harq_rv_mid``
      - full 32
@@ -403,7 +403,7 @@ Tests
    * - ``tb_harq_abort``
      - full 32
      - Abort of a first transmission on process 20 while its write-back is open, with a combining job queued behind it (HARQ invalid, no data moved, HARQ_INVALID set on the aborted job). A first transmission clears the entry and a combination decodes. Abort on process 21 while the LLRs are read and before any HARQ write, a combining job completing HARQ invalid, HARQ_INV_CLEAR, and a combination over a soft buffer loaded by the testbench.
-     - ``c_kill_writeback``, ``c_kill_pass``, ``c_kill_harq_job``
+     - ``c_kill_writeback``, ``c_kill_pass``, ``c_kill_harq_job``, ``c_abort_before_harq_write``
      - R2, R12, abort while HARQ write-back is in flight
    * - ``tb_harq_inv_full``
      - full 32
@@ -413,7 +413,7 @@ Tests
    * - ``tb_harq_bus_error``
      - full 32
      - SLVERR on the first HARQ write of a first transmission and DECERR on the HARQ read of a combining job, each beside a HARQ job on another process and a decode job. The failing job completes with bus error, C blocks and HARQ_INVALID, its process enters the table, and the others match the model.
-     - ``g_id[0].g_read.c_error`` and ``g_id[1].g_write.c_error`` (HARQ)
+     - ``g_read0.c_error`` and ``g_write1.c_error`` (HARQ)
      - an error fails only its own job
    * - ``tb_harq_reset``
      - full 32
@@ -473,12 +473,12 @@ Tests
    * - ``tb_encode_abort``
      - full 32
      - SLVERR on a payload read (ID 3), DECERR on a coded write (ID 5), an abort while the payload is read and one while coded bits are written, each with encode and decode jobs behind it that must match the model.
-     - ``g_id[3].g_read.c_error``, ``g_id[5].g_write.c_error`` (data), ``c_kill_payload_read``, ``c_kill_coded_write``
+     - ``g_read3.c_error``, ``g_write5.c_error`` (data), ``c_kill_payload_read``
      - an error fails only its own job, abort of an encode
    * - ``tb_encode_reset``
      - full 32
      - Reset while a coded write is open, reset values, no burst for 500 cycles, then encode jobs match the model.
-     - ``g_coded.c_reset_in_coded_write``
+     - ``g_records.c_first_record_after_busy_reset``
      - R3 on the encode path
    * - ``tb_encode_large``
      - full 384
@@ -510,6 +510,16 @@ Tests
      - A descriptor with G = 2^21, Qm 8 and two layers, whose symbol count per block is below 2^20 but whose E_r is 2^21, must complete with a descriptor error and no data moved, and a valid job after it must match the model.
      - ``c_rule_e_range``
      - E_r range after the symbol count passes
+   * - ``tb_cover_coded_kill``
+     - full 32
+     - A BG1 Zc 32 encode of G = 196,608 (``cover_coded.vec``, 24 KB of coded bits) alone on the data master. Once a coded burst has taken its first W beat the memory model holds WREADY low, the encoder runs on for 3,000 cycles and the job is aborted (outcome killed, status aborted). The same encode then gets SLVERR on its first coded burst, returned 3,000 cycles after the burst's last beat, with WREADY held low from that beat on (status bus error, one block). Four encodes and a decode behind each kill must match the model, and GLOBAL_ERROR reads 0 at the end.
+     - ``c_kill_coded_write``, ``g_write5.c_error`` (data)
+     - kill of an encode whose coded write waits on the port
+   * - ``tb_cover_coded_reset``
+     - full 32
+     - The same encode with WREADY held low in the middle of a coded burst (ID 5), then reset. Reset values with an access in the first cycle after reset, no burst for 500 cycles, then the long encode, four encodes and a decode match the model.
+     - ``g_coded.c_reset_in_coded_write``, ``g_records.c_first_record_after_busy_reset``
+     - R3 on the encode path
 
 Unit tests of the core and the combiner
 ---------------------------------------
@@ -640,6 +650,12 @@ leaves a unit out keeps the checker of its idle port.
      - Reason
    * - ``dv/tb``
      - testbench code, not part of the design
+   * - ``verilated_std.sv``
+     - Verilator's own ``std`` package (process, semaphore, mailbox), which
+       the testbench classes pull in
+   * - ``formal``
+     - formal checkers that the simulation binds as well, never
+       synthesized
    * - ``rtl/chk``
      - bound checkers, simulation only and never synthesized; their cover
        properties are still counted as cover points
@@ -661,6 +677,35 @@ leaves a unit out keeps the checker of its idle port.
 
 Verilator gives the functions of a package (``uln_pkg``, such as the
 saturating adders) no points, so they are not measured at all.
+
+A job at 32 lanes has one block, because a second code block needs a
+lifting size above 32. The points below are therefore reached only by
+384-lane tests (or, for the unsupported rule, by the bare build), each by
+the tests named here from their stimulus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Tests
+   * - ``c_multi_block``
+     - ``tb_multiblock``, ``tb_cores_order``
+   * - ``c_encode_multi_block``, ``c_block_crc``
+     - ``tb_encode_large``
+   * - ``c_later_block``
+     - ``tb_harq_multiblock``
+   * - ``c_cores_out_of_order``
+     - ``tb_cores_order``
+   * - ``c_kill_token``
+     - ``tb_kill_multiblock``
+   * - ``c_kill_emit``
+     - ``tb_kill_multiblock`` and ``tb_cores_kill``, whose kills meet a
+       multi-block job with blocks still to be handed out
+   * - ``c_kill_start``
+     - ``tb_cores_kill``, whose first abort meets a job whose blocks hold
+       all four banks while both cores decode other blocks
+   * - ``c_rule_unsupported``
+     - ``tb_encode_none``, ``tb_harq_none`` (bare build)
 
 The exclusions are read from ``dv/coverage/exclude.txt``, where each pattern
 carries its reason. A pattern may be limited to a line range and to
@@ -688,7 +733,9 @@ and in the testbench (``dv/tb/uln_tb_cover.sv`` on both masters,
 ``uln_tb_axil_chk`` and ``uln_tb_axi_chk``). Points in a generate loop are
 written out one by one, because Verilator merges the points of a generate
 loop into one (its hierarchy reads ``g_rv[*]``), which would count every
-RV as hit once any RV is.
+RV as hit once any RV is. The per-ID error points of ``uln_tb_cover`` are
+written out for IDs 0 to 7 under one ``if`` each, and the module stops
+elaboration when a master uses a higher ID.
 
 .. list-table::
    :header-rows: 1
@@ -793,29 +840,72 @@ RV as hit once any RV is.
        a kill while the payload is read
    * - ``uln_enc_out_cover``, ``uln_enc_path``
      - ``c_kill_coded_write``
-     - a kill while coded bits are written
+     - a kill of the job whose coded-write request waits for the data
+       mover, or whose group is between that request and its last data
+       beat (``coded_wr``)
+   * - ``uln_job_cover``, ``uln_top``
+     - ``c_harq_fail_then_pass``
+     - a HARQ decode on a process completing with status OK after the last
+       first transmission on that process completed with a TB CRC failure
+   * -
+     - ``c_abort_before_harq_write``
+     - an abort of a dispatched HARQ decode before its first HARQ write
+       request
    * - ``uln_tb_cover``, data and HARQ masters
      - ``g_order.c_r_interleaved``, ``g_order.c_r_out_of_order`` (data
        master)
      - read beats of two bursts interleaved, a read burst finishing ahead
        of an older one of another ID
    * -
-     - ``g_id[n].g_read.c_error``, ``g_id[n].g_write.c_error``
-     - an error response on every read and write ID of the master
+     - ``g_read0.c_error`` to ``g_read3.c_error`` and ``g_write4.c_error``
+       to ``g_write7.c_error`` (data), ``g_read0.c_error`` and
+       ``g_write1.c_error`` (HARQ)
+     - an error response on each read and write ID of the master
    * -
      - ``c_reset_in_write``, ``g_coded.c_reset_in_coded_write``
      - reset between the first and last beat of a write burst, of a coded
        write (ID 5)
+   * -
+     - ``g_coded.c_coded_end_partial``
+     - the last beat of a coded write with its top byte strobe low (an
+       output that ends inside a 64-byte word)
+   * -
+     - ``g_records.c_first_record_after_busy_reset`` (data)
+     - the write response of the first completion record after a reset
+       that found a burst open on the data master
    * - ``uln_tb_axil_chk``, ``uln_tb_axi_chk``
      - unnamed
      - a write and a read of one register together; W data ahead of its
        address, 8 reads and 4 writes open
 
-These items of the tests above have no cover property and are checked by
-the tests' own assertions only: the first completion after reset
-(``tb_decode_one``), the random initial state (``tb_rand_init``), a first
-transmission that fails followed by a combination that passes (a property
-of the HARQ vectors, compared with the model in ``tb_harq_combine``), an
-abort before the first HARQ write (``tb_harq_abort``), the unaligned end of
-an encode's output buffer (``tb_encode_cases``) and the decode of encoder
-output (``tb_encode_loop``).
+Six items of the tests above were first checked by the tests' own
+assertions only. Four now have a point, and two have none because no port
+or bound checker can see them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Point or check
+   * - the first completion after reset
+     - ``g_records.c_first_record_after_busy_reset``. The first completion
+       after the power-on reset, with no burst open, is reached by every
+       test and checked by ``tb_decode_one``.
+   * - a first transmission that fails followed by a combination that
+       passes
+     - ``c_harq_fail_then_pass``
+   * - an abort before the first HARQ write
+     - ``c_abort_before_harq_write``
+   * - the unaligned end of an encode's output buffer
+     - ``g_coded.c_coded_end_partial``
+   * - the random initial state
+     - ``tb_rand_init`` is the check. The state before the first reset is
+       set by a simulator option (``+verilator+rand+reset+2``), every test
+       starts with a reset, and no port or bound checker can tell a random
+       start from a zero one. The test fails unless the reset values and
+       two jobs come out right from that state.
+   * - the decode of encoder output
+     - ``tb_encode_loop`` is the check. The testbench turns the coded bytes
+       it reads back into LLRs in a buffer of the decode job's own, so the
+       link between the two jobs exists only in the testbench. The test
+       compares every decode with the encoded payload.
