@@ -104,11 +104,10 @@ and the Yosys and eqy versions. `make mutants` takes a stored proof only when th
 matches. A missing or different hash runs eqy, and a pass rewrites the row,
 which is then committed.
 
-`make coverage` runs every 32-lane top-level test and, on one instrumented
-384-lane build, `tb_large`, `tb_multiblock`, the two-core tests,
-`tb_harq_multiblock`, `tb_encode_large` and `tb_encode_throughput`. The
-throughput tests, `tb_kill_multiblock`, `tb_short_g` and the known failing
-`tb_rw_error_cycle` are left out.
+`make coverage` runs every top-level test of the 32-lane default and bare
+builds and, on one instrumented 384-lane build, every 384-lane test
+(`COV_LARGE_TESTS` in `dv/coverage/coverage.mk`). The known failing
+`tb_rw_error_cycle` is run but not merged.
 
 The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
@@ -261,7 +260,8 @@ RTL core at the layout's lane count.
 | Layout to the end, routed | not finished: detailed routing was ended by signal 9 twice, after about a minute at a 10 GB address-space cap and after 43 minutes without a cap at a peak of 11.8 GB (10 percent of the first iteration done, no violations), both while other builds shared the machine; the best figure is the global route above | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
-| Line and branch coverage of the RTL by 66 top-level tests: every 32-lane test of the default and bare builds and every 384-lane test but `tb_fill_harq` (not run) and `tb_rw_error_cycle` (known failing, not merged), one point per source position over all builds | met: total 97.4 percent of lines and 97.4 percent of branches; by unit, lines 95.4 (enc) to 100 (dma) percent and branches 96.1 (harq) to 98.6 (core) percent; 87 of 89 cover points hit, each generate loop of cover properties counted as one point, the two misses listed as known issues | 90 percent per unit, every cover point | `dv/coverage/report.py` on the merged data of the `make coverage` steps, run in parts before the last merges (see the known issues) |
+| Line and branch coverage of the RTL by the 57 top-level tests of the 32-lane default and bare builds, one point per source position | met: total 97.0 percent of lines (1,174 of 1,210) and 95.4 percent of branches (1,698 of 1,780); by unit, lines 94.7 (enc) to 100 (dma) percent and branches 91.2 (harq) to 98.4 (dma) percent | 90 percent per unit and in total | `make run-<test> COVERAGE=1 BUILD=build/coverage JOBS=2` for each test, then the merge and `dv/coverage/report.py` of `make coverage` (see the known issues) |
+| Cover points reached by the same 57 tests, every generate loop written out | not met: 134 of 142, the eight misses need a job of several blocks, which only the 384-lane tests post (see the known issues); `c_reset_in_coded_write` and `c_kill_coded_write` reached by `tb_cover_coded_reset` and `tb_cover_coded_kill` | every cover point | the same runs and report |
 | Synthesis, one core at 384 lanes, from the RTL before the issue, scoreboard and bank-write changes of the known issues, slow corner, data pins | 597,694 cells, 488 macros, 167,143 um2; worst slack -1,488 ps, TNS -1,447,782 ps over the 100,000 worst endpoints; 1 h 48 min, 5.5 GB peak | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=384` |
 | Full default build, both 384-lane cores and the rest linked into `uln_top` in OpenSTA with no black box, slow corner, before placement; the core netlist of the row above and the top without cores of the row below | 2,181,158 cells, 491,121 um2 (each core 597,694 cells and 488 macros); worst slack -1,488.3 ps, TNS -2,147,215 ps over the 100,000 worst endpoints, every failing endpoint inside a core; `rst_n` to `s_axil_bvalid` -189 ps on the unbuffered reset net; 13 minutes and 8.1 GB for the link | no negative slack at 450 MHz | `make synth` (its link step, run on the two netlists) |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
@@ -389,26 +389,39 @@ or a weakness, with its reason.
   record reaches memory, which is later than the issue of the record that the
   specification names. A later job that touched the process in those few
   cycles would fail a test although the design is right. No test has hit it.
-- `make coverage` has not completed in one run. Its instrumented builds
-  took about 57 minutes each (32-lane and 384-lane default builds side by
-  side, load near 30 on the shared machine), far beyond the CI budget. The
-  figure above comes from the same instrumented builds, run targets, merge
-  and `dv/coverage/report.py`, with the 32-lane tests run as `make
-  run-<test> COVERAGE=1 BUILD=build/coverage` beside a `make coverage` that
-  was stopped after its 384-lane tests, and the bare build's two tests run
-  on its instrumented binary by hand with the plusargs of their targets.
-- The figure was measured before the cover properties in generate loops
-  were written out one by one. Verilator merges the points of a generate
-  loop into one (hierarchy `g_rv[*]`), so that figure counts each loop of
-  RVs, Qms, lifting-size sets, k0 arms and validation rules as one point.
-  The written-out points have not been run yet.
-- Two cover points are missed and listed in
-  `dv/coverage/known_missed.txt`, so `make coverage` reports them as known
-  issues: `c_reset_in_coded_write` (the reset of
-  `tb_encode_reset` does not fall between the first and last W beat of a
-  coded write) and `c_kill_coded_write` (the aborts and errors of
-  `tb_encode_abort` do not reach the encode path while its coded-write
-  request or data is open).
+- `make coverage` has not completed in one run. The coverage figures above
+  come from its steps run by hand: every 32-lane test as `make run-<test>
+  COVERAGE=1 BUILD=build/coverage JOBS=2` on the instrumented default and
+  bare builds, the merge, and `dv/coverage/report.py` called as the recipe
+  calls it. The 32-lane instrumented default build took 56 minutes with two
+  compile jobs at a load average of 25 to 33 and the bare build 31
+  minutes. The 55 default-build tests then ran in 6 minutes, three at a
+  time, and the bare build's two in seconds. The 384-lane tests were not
+  run on this RTL.
+- Eight cover points are missed by the 32-lane tests, because a job at 32
+  lanes has one block: `c_multi_block`, `c_encode_multi_block`,
+  `c_block_crc`, `c_later_block`, `c_cores_out_of_order`, `c_kill_token`,
+  `c_kill_emit` and `c_kill_start`. `doc/testplan.rst` names the 384-lane
+  test that reaches each from its stimulus. None of these was checked on
+  this RTL, and no test plan entry claimed `c_kill_emit` or `c_kill_start`
+  before, so either may still be missed when the 384-lane tests run.
+- The cover point `c_kill_coded_write` could never count until now. Its
+  bind named output states of the encode path that the shared group writer
+  had replaced, and the testbench build passes `-Wno-fatal`, so Verilator
+  made them undriven implicit nets with only an `IMPLICIT` warning in
+  `build.log`. The point now follows the request and data handshakes of
+  `coded_wr`. No check makes such a warning fail the build.
+- `dv/coverage/report.py` stopped on points in Verilator's own
+  `verilated_std.sv` and in `formal/uln_formal_rr_accum_chk.sv`, which are
+  neither RTL nor excluded, so `make coverage` could not write its report
+  on the current testbench. Both are now excluded with their reasons.
+- `tb_cover_coded_kill` and `tb_cover_coded_reset` have run and passed on
+  the instrumented 32-lane build only. They are registered in `make test`
+  but have not yet run on its uninstrumented build.
+- The new cover modules warn in the testbench build (`BLKSEQ` for the
+  per-process table of `uln_job_cover`, `PROCASSINIT` for the start values
+  of the completion-record point in `uln_tb_cover`). They were measured as
+  they are.
 - Verilator 5.052 places the counter of an `if` or `case` arm after the
   arm's statement, so an arm that is a bare `return` reads zero however
   often it runs. This is why the RV 1 to 3 arms of `k0_numerator` in
@@ -417,11 +430,10 @@ or a weakness, with its reason.
   reason and the k0 arms are counted by cover points instead. Writing the
   result to a variable in each arm would let the tool count them. Package
   functions (the saturating adders of `uln_pkg`) carry no points at all.
-- These test plan items have no cover property and are checked by their
-  tests only: the first completion after reset, the random initial state,
-  a failed first transmission followed by a passing combination, an abort
-  before the first HARQ write, the unaligned end of an encode's output and
-  the decode of encoder output.
+- The random initial state and the decode of encoder output have no cover
+  point and are checked by `tb_rand_init` and `tb_encode_loop` only,
+  because no port or bound checker can see them (`doc/testplan.rst` gives
+  the reasons).
 - The two-core tests `tb_cores_*` and two directed tests read internal state
   of the design through the hierarchy (core and sequencer states, job table
   and data mover signals) to tell which event came first, so a rename there
