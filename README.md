@@ -397,7 +397,9 @@ or a weakness, with its reason.
   compile jobs at a load average of 25 to 33 and the bare build 31
   minutes. The 55 default-build tests then ran in 6 minutes, three at a
   time, and the bare build's two in seconds. The 384-lane tests were not
-  run on this RTL.
+  run on this RTL. The runs predate the read-pipeline change of
+  `uln_layer_sched` and the channel memory checker change, so the core
+  figures are of the scheduler before it.
 - Eight cover points are missed by the 32-lane tests, because a job at 32
   lanes has one block: `c_multi_block`, `c_encode_multi_block`,
   `c_block_crc`, `c_later_block`, `c_cores_out_of_order`, `c_kill_token`,
