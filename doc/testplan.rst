@@ -43,6 +43,9 @@ Testbench
    * - DPI-C
      - ``dv/tb/uln_tb_dpi.c``
      - header constants, descriptor packing, record unpacking, vector parsing
+   * - probe
+     - ``dv/tb/uln_tb_probe.svh``
+     - every read of design state through the hierarchy (see Probe below)
 
 The memory model accepts each channel with a programmable ready
 probability and returns each burst after a random latency. Bursts of one ID
@@ -138,6 +141,43 @@ data only after an address, and ``awready``, ``wready``, ``arready``,
 and was already low at the edge before. Accesses may be taken again in the
 first cycle with ``rst_n`` high.
 When ``rtl/chk/uln_axi_chk.sv`` is present it is bound on both masters as well.
+
+Probe
+-----
+
+Some tests need the order of two events inside the design, which the ports
+do not show. They read design state through ``dv/tb/uln_tb_probe.svh``, which
+holds every hierarchical name that the top-level tests use, so a rename in
+the RTL is fixed in that file alone. The bound checkers and cover modules
+are not part of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reading
+     - Design state
+     - Used by
+   * - core view
+     - per core, the start handshake with its slot and block, the result valid with its slot, block and dropped flag, ``start_ready``, the core state (decoding or not), the retry attempt and slot, and the sequencer's state of the core's two banks
+     - ``tb_cores_order``, ``tb_cores_retry``, ``tb_cores_kill``, ``tb_cores_reset``, ``tb_cores_queues``, ``tb_cores_full``
+   * - fill view
+     - the fill command handshake with its LLR address, core, bank and slot, the input path's done and the bank hand-over
+     - ``tb_cores_kill``, ``tb_fill_harq``
+   * - kill causes
+     - the job table's abort kill and bus error per slot
+     - ``tb_abort_error_cycle``
+   * - error captures
+     - the data master's read and write error captures per slot
+     - ``tb_abort_error_cycle``, ``tb_rw_error_cycle``
+
+Blocks leave the design in block order whichever core decoded them, so
+which core holds a block, when it finishes, and whether two decodes overlap
+cannot be seen at the ports. The abort tests need the cycle in which the
+job table takes each kill cause, and the specification gives no latency from
+an error beat on the bus to the table. ``tb_rw_error_cycle`` places the two
+error responses in one cycle by the memory model's holds and checks that at
+the ports, and uses the error captures only to confirm that they met inside
+the data master too.
 
 Builds and running
 ------------------

@@ -50,6 +50,8 @@ class uln_tb_tests;
     endcase
   endtask
 
+  `include "uln_tb_probe.svh"
+
   // tests by area
   `include "uln_tb_tests_harq.svh"
   `include "uln_tb_tests_encode.svh"

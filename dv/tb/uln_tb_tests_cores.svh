@@ -13,27 +13,7 @@
     endcase
   endtask
 
-  // core activity, read through the hierarchy at the falling edge so every value is settled
-  // encodings of uln_dec_core's state and uln_dec_seq's bank state
-  localparam int CORE_STATE_DECODE = 3;
-  localparam int BANK_STATE_FREE = 0;
-  localparam int BANK_STATE_FILLING = 1;
-
-  typedef struct {
-    bit start;
-    int start_slot;
-    int start_block;
-    bit result;
-    int result_slot;
-    int result_block;
-    bit dropped;
-    bit idle;
-    bit decoding;
-    bit retry;
-    int slot;
-    int bank_state[2];
-  } uln_tb_core_view_t;
-
+  // core activity from the probe, sampled at the falling edge so every value is settled
   bit watch_on;
   bit result_seen[DEC_CORES];
   longint unsigned core_starts[DEC_CORES][$];
@@ -51,32 +31,6 @@
   bit victim_everywhere;
   bit victim_decoding;
 
-  `define ULN_TB_CORE_VIEW(K) \
-    begin \
-      view.start = uln_tb_top.u_dut.core[K].start_valid && uln_tb_top.u_dut.core[K].start_ready; \
-      view.start_slot = int'(uln_tb_top.u_dut.core[K].start_slot); \
-      view.start_block = int'(uln_tb_top.u_dut.core[K].start_params.block); \
-      view.result = uln_tb_top.u_dut.core[K].res_valid; \
-      view.result_slot = int'(uln_tb_top.u_dut.core[K].res_slot); \
-      view.result_block = int'(uln_tb_top.u_dut.core[K].res_block); \
-      view.dropped = uln_tb_top.u_dut.core[K].res_status.dropped; \
-      view.idle = uln_tb_top.u_dut.core[K].start_ready; \
-      view.decoding = int'(uln_tb_top.u_dut.g_core[K].u_core.state) == CORE_STATE_DECODE; \
-      view.retry = uln_tb_top.u_dut.g_core[K].u_core.retry_attempt; \
-      view.slot = int'(uln_tb_top.u_dut.g_core[K].u_core.slot); \
-      view.bank_state[0] = int'(uln_tb_top.u_dut.u_seq.bank_state[K][0]); \
-      view.bank_state[1] = int'(uln_tb_top.u_dut.u_seq.bank_state[K][1]); \
-    end
-
-  function uln_tb_core_view_t core_view(int core);
-    uln_tb_core_view_t view;
-    if (core == 0) `ULN_TB_CORE_VIEW(0)
-    else `ULN_TB_CORE_VIEW(1)
-    return view;
-  endfunction
-
-  `undef ULN_TB_CORE_VIEW
-
   function int block_key(int slot, int block);
     return slot << 8 | block;
   endfunction
@@ -89,16 +43,16 @@
 
   function void sample_cores();
     uln_tb_core_view_t view[DEC_CORES];
+    uln_tb_fill_view_t fill = fill_view();
     longint unsigned now = env.cycle();
     int held = 0;
     int loaded = 0;
     for (int k = 0; k < DEC_CORES; k++) view[k] = core_view(k);
 
     // fills as they are handed to the input path
-    if (uln_tb_top.u_dut.fill.cmd_valid && uln_tb_top.u_dut.fill.cmd_ready) begin
-      longint unsigned addr = longint'(uln_tb_top.u_dut.fill.cmd_llr_addr);
-      fill_addr[int'(uln_tb_top.u_dut.fill.cmd_core)][int'(uln_tb_top.u_dut.fill.cmd_bank)] = addr;
-      if (addr >= victim_lo && addr < victim_hi) victim_slot = int'(uln_tb_top.u_dut.fill.cmd_slot);
+    if (fill.command) begin
+      fill_addr[fill.core][fill.bank] = fill.llr_addr;
+      if (fill.llr_addr >= victim_lo && fill.llr_addr < victim_hi) victim_slot = fill.slot;
     end
 
     for (int k = 0; k < DEC_CORES; k++) begin
@@ -468,18 +422,18 @@
   // half of the 2,952-cycle block time of BG1 Zc 384 at 8 iterations
   localparam int HALF_BLOCK = 1476;
 
-  // input path events at the top, sampled like the core probe
+  // input path events from the probe, sampled like the cores
   int fill_watch;
   longint unsigned fill_commands[$];
   longint unsigned path_loaded[$];
   longint unsigned banks_handed[$];
 
   function void sample_fill();
+    uln_tb_fill_view_t fill = fill_view();
     longint unsigned now = env.cycle();
-    if (uln_tb_top.u_dut.fill.cmd_valid && uln_tb_top.u_dut.fill.cmd_ready)
-      fill_commands.push_back(now);
-    if (uln_tb_top.u_dut.fill_rr.done_valid) path_loaded.push_back(now);
-    if (uln_tb_top.u_dut.fill.done_valid) banks_handed.push_back(now);
+    if (fill.command) fill_commands.push_back(now);
+    if (fill.path_loaded) path_loaded.push_back(now);
+    if (fill.bank_handed) banks_handed.push_back(now);
   endfunction
 
   // a watch ends with the next one, so a stopped loop never samples into the new lists

@@ -13,23 +13,6 @@
     endcase
   endtask
 
-  // job table and data mover signals, read only to tell which of two events came first
-  function bit table_abort_kill(int slot);
-    return $root.uln_tb_top.u_dut.u_fe.u_job_table.kill_by_abort[slot];
-  endfunction
-
-  function bit table_bus_error(int slot);
-    return $root.uln_tb_top.u_dut.u_fe.u_job_table.slot_bus_error[slot];
-  endfunction
-
-  function bit data_read_error(int slot);
-    return $root.uln_tb_top.u_dut.u_dma_data.rd_slot_error[slot];
-  endfunction
-
-  function bit data_write_error(int slot);
-    return $root.uln_tb_top.u_dut.u_dma_data.wr_slot_error[slot];
-  endfunction
-
   task automatic expect_no_pending_abort(string what);
     for (int i = 0; i < int'(hdr("ULN_PENDING_ABORTS")); i++) begin
       env.expect_addr(16'(uln_tb_pending_abort_reg(i)), 0, PENDING_VALID, what);

@@ -422,10 +422,12 @@ or a weakness, with its reason.
   a failed first transmission followed by a passing combination, an abort
   before the first HARQ write, the unaligned end of an encode's output and
   the decode of encoder output.
-- The two-core tests `tb_cores_*` and two directed tests read internal state
-  of the design through the hierarchy (core and sequencer states, job table
-  and data mover signals) to tell which event came first, so a rename there
-  breaks them.
+- The two-core tests `tb_cores_*`, `tb_fill_harq`, `tb_abort_error_cycle`
+  and `tb_rw_error_cycle` read internal state of the design (core and
+  sequencer states, fill commands, job table and data mover error captures),
+  because the order they need is not visible at the ports. Every such name
+  is in `dv/tb/uln_tb_probe.svh`, so a rename breaks the build there and is
+  fixed in that one file.
 - `make mutants` has not been run on the whole table of 50 rows. M01 to M41
   were last run before a failed test without a verdict stopped counting as
   a kill, and M32 and M42 to M53 were run on their own with
