@@ -56,6 +56,17 @@ every beat. A burst with an error response does not write memory. The model
 resets its ports with ``rst_n`` and keeps the memory contents. Unwritten
 memory reads as an address-dependent pattern.
 
+A hold takes the first burst of a direction, ID and address range and keeps
+its response back until the test releases it. A held read is ready from its
+address handshake and a held write once its last data beat is in. A released
+burst is answered at the cycle the test names, ahead of every other burst
+and regardless of the valid probability, and a held read goes out one beat
+per cycle with OKAY on every beat but the last, which carries the hold's
+response. Two holds released as a pair place the write response and the
+read's last beat a chosen number of cycles apart, so an error on each can
+be brought to the data master in one cycle. The model also keeps the cycle
+in which each write address is first presented, before it is accepted.
+
 Buffers of each job are placed at random byte alignment in their own 64-byte
 lines, starting just below the 8 GB boundary so that addresses carry into
 the high word. Ring and completion ring bases are aligned as their registers
@@ -87,7 +98,7 @@ Checks on every test
    * - HARQ master
      - no burst on the HARQ master when ``HARQ_EN`` is 0
    * - HARQ soft buffer
-     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
+     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process or waits for it, judged as described below (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
    * - register responses
      - every AXI4-Lite response is OKAY
    * - watchdog
@@ -95,14 +106,44 @@ Checks on every test
    * - layouts
      - at start, a descriptor packed through the header equals ``uln_desc_t`` of the shared package, and a ``uln_cpl_t`` record unpacks to the same fields through the header
 
-Dispatch and the issue of a record are not visible at the ports, so the
-testbench bounds ownership by two port events. A HARQ job's soft blocks
-become live when the read response of its descriptor arrives, and only while
-no HARQ job fetched earlier on the same process is still without a record.
-They stop being live when the job's own record is written to the completion
-ring. A job that waits for its process therefore owns nothing, and a burst
-that reaches its blocks before the job ahead of it has written its record
-fails the test.
+A HARQ job holds its process from dispatch to the issue of its record.
+Neither point is visible at the ports, so the testbench bounds both by port
+events. Dispatch comes after the read response of the job's descriptor. The
+issue comes after the last response of any burst of the job, and before the
+first cycle in which the address of its record write is presented on the
+data master. That
+address can trail the issue by any number of cycles when another write
+address ahead of it is not accepted.
+
+A HARQ job's soft blocks become live with its descriptor's read response
+when no earlier job on the process is waiting for its record, and otherwise
+the job is queued. A burst that reaches the blocks of a queued job is judged
+when the holder's record is written to the completion ring. Jobs of one
+process share the lines of their blocks, so a burst on a line that the
+holder's blocks cover as well may be the holder's own. Such a burst is
+passed if it comes no later than the holder's last response. A burst on a
+line outside the holder's blocks fails the test if it comes that early. A
+burst of either kind accepted between the holder's last response and its
+record address is counted as inside the window that the ports cannot
+resolve. Soft-buffer responses count towards the holder's last response only
+while no job waits behind it. A queued job that completes without becoming
+the holder, such as one aborted while it waits, must have reached no line
+outside the holder's blocks. When no job is queued behind it, a holder whose
+blocks see a burst at or after its own record's address fails the test.
+
+The check never fails a correct design, because every burst it rejects was
+accepted before a port event that precedes the issue. It can miss a later
+job that starts on its process too early, because on shared lines its
+bursts cannot be told from the holder's. The order of two jobs on one
+process is checked instead by ``tb_harq_lock`` (the later job's first read
+after every write of the earlier one has its response and every line was
+written) and by the soft-buffer comparison with the model after each job. A
+design that released the process between the holder's last response and the
+issue changes no data, because every write of the holder already has its
+response, and it differs from the specification only when the holder is
+killed inside the window, where the later job must complete HARQ invalid.
+No test aborts a holder inside the window yet. The window itself is reached
+by ``tb_harq_record_window``.
 
 The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
 because the header's ``ULN_ENTRY_VALID`` is bit 31, which only fits

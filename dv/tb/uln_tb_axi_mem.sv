@@ -19,6 +19,7 @@ module uln_tb_axi_mem
     int order;
     longint unsigned first_strobe;
     bit strobed;
+    int hold;
   } burst_t;
 
   typedef struct {
@@ -34,6 +35,7 @@ module uln_tb_axi_mem
   beat_t write_data[$];
   burst_t replies[AXI_IDS][$];
 
+  bit aw_shown;
   int read_order;
   int read_id;
   int last_read_order;
@@ -68,7 +70,12 @@ module uln_tb_axi_mem
         burst.beats = int'(bus.arlen) + 1;
         burst.beat = 0;
         burst.resp = mem.burst_resp(0, burst.id, burst.addr, burst.beats);
-        burst.due = mem.cycle + mem.latency(0);
+        burst.hold = mem.take_hold(0, burst.id, burst.addr, burst.beats);
+        if (burst.hold >= 0) begin
+          burst.resp = mem.holds[burst.hold].resp;
+          mem.hold_waits(burst.hold);
+        end
+        burst.due   = mem.cycle + mem.latency(0);
         burst.order = read_order++;
         mem.reads_open[burst.id]++;
         mem.note_burst(0, burst.id, burst.addr, burst.beats, burst.resp);
@@ -81,6 +88,7 @@ module uln_tb_axi_mem
         mem.read_beats++;
         reads[id][0].beat++;
         if (reads[id][0].beat == reads[id][0].beats) begin
+          if (reads[id][0].hold >= 0) mem.holds[reads[id][0].hold].answered = mem.cycle;
           mem.reads_open[id]--;
           mem.note_response(0, id, reads[id][0].addr, reads[id][0].beats, reads[id][0].resp);
           if (reads[id][0].order < last_read_order) mem.reordered_bursts++;
@@ -93,22 +101,31 @@ module uln_tb_axi_mem
         automatic int ready[$];
         automatic int busy = -1;
         automatic int id;
+        automatic int held = -1;
         for (int i = 0; i < AXI_IDS; i++) begin
-          if (reads[i].size() != 0 && reads[i][0].due <= mem.cycle) ready.push_back(i);
+          if (reads[i].size() == 0) continue;
+          if (reads[i][0].hold >= 0) begin
+            if (mem.hold_due(reads[i][0].hold, reads[i][0].beat)) held = i;
+          end else if (reads[i][0].due <= mem.cycle) begin
+            ready.push_back(i);
+          end
         end
         if (read_id >= 0 && reads[read_id].size() != 0 && reads[read_id][0].beat != 0)
           busy = read_id;
-        id = choose(ready, busy);
-        if (id >= 0 && mem.chance(mem.r_valid_pct)) begin
+
+        // a released burst goes out one beat per cycle ahead of every other burst
+        id = held >= 0 ? held : choose(ready, busy);
+        if (id >= 0 && (held >= 0 || mem.chance(mem.r_valid_pct))) begin
           automatic burst_t burst = reads[id][0];
           automatic longint unsigned addr = burst.addr + 64 * burst.beat;
+          automatic bit last = burst.beat == burst.beats - 1;
           if (busy >= 0 && id != busy) mem.interleaved_beats++;
           read_id = id;
           bus.rvalid <= 1'b1;
           bus.rid <= AXI_ID_W'(id);
           bus.rdata <= mem.read_line(addr >> 6);
-          bus.rresp <= burst.resp;
-          bus.rlast <= burst.beat == burst.beats - 1;
+          bus.rresp <= burst.hold >= 0 && !last ? 2'b00 : burst.resp;
+          bus.rlast <= last;
         end else begin
           if (id >= 0) mem.stalled_beats++;
           bus.rvalid <= 1'b0;
@@ -123,6 +140,7 @@ module uln_tb_axi_mem
       writes.delete();
       write_data.delete();
       for (int id = 0; id < AXI_IDS; id++) replies[id].delete();
+      aw_shown = 0;
       bus.awready <= 1'b0;
       bus.wready <= 1'b0;
       bus.bvalid <= 1'b0;
@@ -137,12 +155,18 @@ module uln_tb_axi_mem
         burst.beats = int'(bus.awlen) + 1;
         burst.beat = 0;
         burst.resp = mem.burst_resp(1, burst.id, burst.addr, burst.beats);
+        burst.hold = mem.take_hold(1, burst.id, burst.addr, burst.beats);
+        if (burst.hold >= 0) burst.resp = mem.holds[burst.hold].resp;
         burst.strobed = 0;
         mem.writes_open[burst.id]++;
         mem.note_burst(1, burst.id, burst.addr, burst.beats, burst.resp);
         writes.push_back(burst);
       end
       bus.awready <= mem.chance(mem.aw_ready_pct);
+      if (bus.awvalid && !aw_shown) begin
+        mem.note_request(1, int'(bus.awid), longint'(bus.awaddr), int'(bus.awlen) + 1);
+      end
+      aw_shown = bus.awvalid && !bus.awready;
 
       if (bus.wvalid && bus.wready) begin
         automatic beat_t beat;
@@ -177,6 +201,7 @@ module uln_tb_axi_mem
         if (beat.last || writes[0].beat == writes[0].beats) begin
           automatic burst_t burst = writes.pop_front();
           burst.due = mem.cycle + mem.latency(1);
+          if (burst.hold >= 0) mem.hold_waits(burst.hold);
           replies[burst.id].push_back(burst);
         end
       end
@@ -184,6 +209,7 @@ module uln_tb_axi_mem
 
       if (bus.bvalid && bus.bready) begin
         automatic int id = int'(bus.bid);
+        if (replies[id][0].hold >= 0) mem.holds[replies[id][0].hold].answered = mem.cycle;
         mem.writes_open[id]--;
         mem.note_response(1, id, replies[id][0].addr, replies[id][0].beats, replies[id][0].resp,
                           replies[id][0].first_strobe);
@@ -193,11 +219,17 @@ module uln_tb_axi_mem
       if (!bus.bvalid || bus.bready) begin
         automatic int ready[$];
         automatic int id;
+        automatic int held = -1;
         for (int i = 0; i < AXI_IDS; i++) begin
-          if (replies[i].size() != 0 && replies[i][0].due <= mem.cycle) ready.push_back(i);
+          if (replies[i].size() == 0) continue;
+          if (replies[i][0].hold >= 0) begin
+            if (mem.hold_due(replies[i][0].hold, 0)) held = i;
+          end else if (replies[i][0].due <= mem.cycle) begin
+            ready.push_back(i);
+          end
         end
-        id = choose(ready, -1);
-        if (id >= 0 && mem.chance(mem.b_valid_pct)) begin
+        id = held >= 0 ? held : choose(ready, -1);
+        if (id >= 0 && (held >= 0 || mem.chance(mem.b_valid_pct))) begin
           bus.bvalid <= 1'b1;
           bus.bid <= AXI_ID_W'(id);
           bus.bresp <= replies[id][0].resp;

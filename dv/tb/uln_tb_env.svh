@@ -15,6 +15,11 @@ class uln_tb_env_watch extends uln_tb_watch;
                                      bit [AXI_BYTES-1:0] strb);
     env.line_written(mem, line, strb);
   endfunction
+
+  virtual function void queued_access(uln_tb_mem mem, uln_tb_region region, uln_tb_burst_t burst,
+                                      bit shared);
+    env.queued_access(mem, region, burst, shared);
+  endfunction
 endclass
 
 class uln_tb_env;
@@ -75,6 +80,7 @@ class uln_tb_env;
     begin
       uln_tb_env_watch watch = new(this);
       data_mem.watch = watch;
+      harq_mem.watch = watch;
     end
     unused_region = data_mem.add_region("unused address", alloc(256, 0), 256, 0, 1);
     check_layouts();
@@ -552,7 +558,7 @@ class uln_tb_env;
     foreach (desc[i]) data_mem.write_byte(ring_base[q] + 64 * ring_prod[q] + i, desc[i]);
 
     job.ring_index = ring_prod[q];
-    job.desc_addr = ring_base[q] + 64 * ring_prod[q];
+    job.desc_addr  = ring_base[q] + 64 * ring_prod[q];
     if (job.harq_regions.size() != 0) begin
       foreach (job.harq_regions[i]) job.harq_regions[i].dormant = 1;
       harq_unfetched.push_back(job);
@@ -639,13 +645,20 @@ class uln_tb_env;
   endfunction
 
   // HARQ ownership at the ports. A job holds its process from dispatch to the issue of its
-  // record. Dispatch cannot come before the descriptor's read response, and the job before it
-  // on the process gives the process up no later than its record reaches memory, so the soft
-  // blocks of a job are live only between those two events.
+  // record, and neither point is visible. Dispatch comes after the descriptor's read response.
+  // The issue comes after the last response of any burst of the job and before the record's
+  // address is first presented on the data master. A job waiting behind a holder therefore
+  // has its accesses judged when the holder's record arrives: one no later than the holder's
+  // last response is a violation unless the holder's blocks cover the same lines, and one
+  // between that response and the record's address is counted as inside the window the ports
+  // cannot resolve.
+  int unsigned harq_window_touches;
+
   function void response_done(uln_tb_mem mem, uln_tb_burst_t burst);
     longint unsigned first = burst.addr >> 6;
     longint unsigned last = first + burst.beats - 1;
     uln_tb_job fetched[$];
+    note_job_response(mem, burst, first, last);
     if (mem != data_mem || burst.write || burst.id != 0 || burst.resp != 2'b00) return;
     foreach (harq_unfetched[i]) begin
       longint unsigned line = harq_unfetched[i].desc_addr >> 6;
@@ -660,9 +673,66 @@ class uln_tb_env;
           break;
         end
       end
+      job.last_response = burst.cycle;
       harq_holders[process].push_back(job);
       if (harq_holders[process].size() == 1) wake_process(job);
+      else foreach (job.harq_regions[r]) job.harq_regions[r].queued = 1;
     end
+  endfunction
+
+  // latest response of a burst on a fetched HARQ job's buffers. Soft-buffer responses are
+  // credited to the holder only while no job waits behind it, because the jobs of one process
+  // share those lines.
+  function void note_job_response(uln_tb_mem mem, uln_tb_burst_t burst, longint unsigned first,
+                                  longint unsigned last);
+    foreach (harq_holders[pid]) begin
+      bit shared = harq_holders[pid].size() > 1;
+      foreach (harq_holders[pid][i]) begin
+        uln_tb_job job = harq_holders[pid][i];
+        uln_tb_region regions[$];
+        if (mem == data_mem) begin
+          regions = '{job.in_region, job.out_region, job.csi_region, job.report_region};
+        end else begin
+          if (i != 0 || shared) continue;
+          regions = job.harq_regions;
+        end
+        foreach (regions[r]) begin
+          if (regions[r] != null && regions[r].overlaps_lines(first, last)) begin
+            job.last_response = burst.cycle;
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function bit owns_region(uln_tb_job job, uln_tb_region region);
+    foreach (job.harq_regions[r]) if (job.harq_regions[r] == region) return 1;
+    return 0;
+  endfunction
+
+  function void queued_access(uln_tb_mem mem, uln_tb_region region, uln_tb_burst_t burst,
+                              bit shared);
+    foreach (harq_holders[pid]) begin
+      foreach (harq_holders[pid][i]) begin
+        uln_tb_job job = harq_holders[pid][i];
+        if (!owns_region(job, region)) continue;
+        if (shared) begin
+          if (job.shared_touches.size() == 0 || job.shared_touches[$] != burst.cycle)
+            job.shared_touches.push_back(burst.cycle);
+        end else if (job.queued_touches.size() == 0 || job.queued_touches[$] != burst.cycle) begin
+          job.queued_touches.push_back(burst.cycle);
+        end
+        return;
+      end
+    end
+    mem.violation($sformatf(
+                  "%s burst id %0d at 0x%0h reaches %s, whose job is not waiting",
+                  burst.write ? "write" : "read",
+                  burst.id,
+                  burst.addr,
+                  region.name
+                  ));
   endfunction
 
   function void line_written(uln_tb_mem mem, longint unsigned line, bit [AXI_BYTES-1:0] strb);
@@ -674,12 +744,69 @@ class uln_tb_env;
       if (addr < cpl_base || addr >= cpl_base + 32 * cpl_size || strb[32*half+:32] == 0) continue;
       foreach (record[i]) record[i] = data_mem.read_byte(addr + i);
       id = key(int'(uln_tb_cpl_field(record, "queue")), int'(uln_tb_cpl_field(record, "seq")));
-      if (pending.exists(id)) release_process(pending[id]);
+      if (!pending.exists(id)) continue;
+      pending[id].record_request = record_request(line);
+      release_process(pending[id]);
     end
   endfunction
 
+  // first cycle the address of the completion write to this line was presented
+  function longint unsigned record_request(longint unsigned line);
+    for (int i = data_mem.requests.size() - 1; i >= 0; i--) begin
+      uln_tb_burst_t request = data_mem.requests[i];
+      if (request.write && request.id == 7 && request.addr >> 6 == line) return request.cycle;
+    end
+    fail($sformatf("no address request seen for the completion write to 0x%0h", line << 6));
+    return cycle();
+  endfunction
+
   function void wake_process(uln_tb_job job);
-    foreach (job.harq_regions[i]) job.harq_regions[i].dormant = 0;
+    foreach (job.harq_regions[i]) begin
+      job.harq_regions[i].dormant = 0;
+      job.harq_regions[i].queued  = 0;
+    end
+  endfunction
+
+  // accesses of jobs still behind the released holder
+  function void judge_touches(uln_tb_job holder, uln_tb_job job, bit head);
+    longint unsigned handover = holder.record_request != 0 ? holder.record_request : cycle();
+    longint unsigned kept[$];
+    longint unsigned kept_shared[$];
+    longint unsigned window[$];
+    foreach (job.queued_touches[i]) begin
+      longint unsigned touch = job.queued_touches[i];
+      if (touch <= holder.last_response) begin
+        fail($sformatf(
+             "%s reached process %0d at cycle %0d, while %s held it (response at cycle %0d)",
+             job.name(),
+             job.harq_process,
+             touch,
+             holder.name(),
+             holder.last_response
+             ));
+      end else if (!head) begin
+        kept.push_back(touch);
+      end else if (touch < handover) begin
+        window.push_back(touch);
+      end
+    end
+
+    // on shared lines a burst before the holder's last response may be the holder's own
+    foreach (job.shared_touches[i]) begin
+      longint unsigned touch = job.shared_touches[i];
+      if (touch <= holder.last_response) continue;
+      if (!head) kept_shared.push_back(touch);
+      else if (touch < handover) window.push_back(touch);
+    end
+    if (window.size() != 0 && harq_window_touches == 0) begin
+      $display(
+          "[%0d] %s reached process %0d at cycle %0d, after the last response of %s at cycle %0d and before its record address at cycle %0d",
+          cycle(), job.name(), job.harq_process, window[0], holder.name(), holder.last_response,
+          handover);
+    end
+    harq_window_touches += window.size();
+    job.queued_touches = kept;
+    job.shared_touches = kept_shared;
   endfunction
 
   function void release_process(uln_tb_job job);
@@ -694,11 +821,52 @@ class uln_tb_env;
     foreach (harq_holders[process][i]) begin
       if (harq_holders[process][i] == job) begin
         harq_holders[process].delete(i);
-        if (i == 0 && harq_holders[process].size() != 0) wake_process(harq_holders[process][0]);
+        if (i == 0) begin
+          if (harq_holders[process].size() == 0) check_own_bursts(job);
+          foreach (harq_holders[process][k]) judge_touches(job, harq_holders[process][k], k == 0);
+          if (harq_holders[process].size() != 0) wake_process(harq_holders[process][0]);
+        end else if (job.queued_touches.size() != 0) begin
+          fail($sformatf(
+               "%s reached process %0d at cycle %0d and left without holding it",
+               job.name(),
+               process,
+               job.queued_touches[0]
+               ));
+        end
         break;
       end
     end
-    foreach (job.harq_regions[i]) job.harq_regions[i].dormant = 1;
+    job.queued_touches.delete();
+    job.shared_touches.delete();
+    foreach (job.harq_regions[i]) begin
+      job.harq_regions[i].dormant = 1;
+      job.harq_regions[i].queued  = 0;
+    end
+  endfunction
+
+  // with no job behind it on the process, every later burst on its blocks would be its own, and
+  // the holder issues none once its record address is out
+  function void check_own_bursts(uln_tb_job job);
+    if (job.record_request == 0) return;
+    for (int i = harq_mem.bursts.size() - 1; i >= 0; i--) begin
+      uln_tb_burst_t burst = harq_mem.bursts[i];
+      if (burst.cycle < job.record_request) break;
+      foreach (job.harq_regions[r]) begin
+        if (job.harq_regions[r].overlaps_lines(
+                burst.addr >> 6, (burst.addr >> 6) + burst.beats - 1
+            )) begin
+          fail($sformatf(
+               "%s: HARQ %s at 0x%0h at cycle %0d, after its record address at cycle %0d",
+               job.name(),
+               burst.write ? "write" : "read",
+               burst.addr,
+               burst.cycle,
+               job.record_request
+               ));
+          break;
+        end
+      end
+    end
   endfunction
 
   // a finished job's buffers must see no further access

@@ -171,6 +171,12 @@ class uln_tb_job;
   int harq_process = -1;
   longint unsigned desc_addr;
 
+  // HARQ ownership as seen at the ports
+  longint unsigned last_response;
+  longint unsigned record_request;
+  longint unsigned queued_touches[$];
+  longint unsigned shared_touches[$];
+
   // expectation
   uln_tb_expect_e expect_kind = EXPECT_MODEL;
   int exp_status;

@@ -15,6 +15,7 @@ class uln_tb_region;
   bit writable;
   bit forbidden;
   bit dormant;
+  bit queued;
   int unsigned reads;
   int unsigned writes;
   longint unsigned first_read;
@@ -45,6 +46,25 @@ class uln_tb_err_rule;
   int hits;
 endclass
 
+// a burst whose response waits at the port until the test releases it
+class uln_tb_hold;
+  bit write;
+  int id;
+  longint unsigned lo;
+  longint unsigned hi;
+  logic [1:0] resp;
+
+  // filled in by the memory model
+  bit matched;
+  bit waiting;
+  longint unsigned addr;
+  int beats;
+  longint unsigned waiting_since;
+  bit released;
+  longint unsigned due;
+  longint unsigned answered;
+endclass
+
 typedef class uln_tb_mem;
 
 // port events the environment follows, such as descriptor fetches and completion records
@@ -52,6 +72,8 @@ virtual class uln_tb_watch;
   pure virtual function void response_done(uln_tb_mem mem, uln_tb_burst_t burst);
   pure virtual function void line_written(uln_tb_mem mem, longint unsigned line,
                                           bit [AXI_BYTES-1:0] strb);
+  pure virtual function void queued_access(uln_tb_mem mem, uln_tb_region region,
+                                           uln_tb_burst_t burst, bit shared);
 endclass
 
 class uln_tb_mem;
@@ -84,10 +106,12 @@ class uln_tb_mem;
   int unsigned port_resets;
 
   uln_tb_burst_t bursts[$];
+  uln_tb_burst_t requests[$];
   uln_tb_burst_t responses[$];
   uln_tb_burst_t errors_returned[$];
   uln_tb_region regions[$];
   uln_tb_err_rule rules[$];
+  uln_tb_hold holds[$];
 
   int unsigned violations;
   string first_violation;
@@ -220,6 +244,63 @@ class uln_tb_mem;
     return 2'b00;
   endfunction
 
+  // held responses
+  // a read burst taken by a hold answers OKAY on every beat but its last, which carries resp, so
+  // that one beat places the error in a chosen cycle
+  function uln_tb_hold add_hold(bit write, int id, longint unsigned lo, longint unsigned hi,
+                                logic [1:0] resp);
+    uln_tb_hold hold = new();
+    hold.write = write;
+    hold.id = id;
+    hold.lo = lo;
+    hold.hi = hi;
+    hold.resp = resp;
+    holds.push_back(hold);
+    return hold;
+  endfunction
+
+  // the first hold of this direction that the burst matches, or -1
+  function int take_hold(bit write, int id, longint unsigned addr, int beats);
+    longint unsigned last = addr + 64 * beats - 1;
+    foreach (holds[i]) begin
+      if (holds[i].matched || holds[i].write != write) continue;
+      if (holds[i].id >= 0 && holds[i].id != id) continue;
+      if (last < holds[i].lo || addr >= holds[i].hi) continue;
+      holds[i].matched = 1;
+      holds[i].addr = addr;
+      holds[i].beats = beats;
+      return i;
+    end
+    return -1;
+  endfunction
+
+  function void hold_waits(int index);
+    holds[index].waiting = 1;
+    holds[index].waiting_since = cycle;
+  endfunction
+
+  // the write response is placed on the bus delay cycles from now and the read's last beat skew
+  // cycles after it, so both handshakes fall in one cycle at skew 0 when the DUT is ready
+  function void release_pair(uln_tb_hold read, uln_tb_hold write, int unsigned delay, int skew);
+    write.due = cycle + delay;
+    read.due = longint'(cycle + delay) + longint'(skew);
+    write.released = 1;
+    read.released = 1;
+  endfunction
+
+  function void release_hold(uln_tb_hold hold, int unsigned delay);
+    hold.due = cycle + delay;
+    hold.released = 1;
+  endfunction
+
+  // cycle from which a held burst may place its first beat
+  function bit hold_due(int index, int beat);
+    uln_tb_hold hold = holds[index];
+    if (!hold.released) return 0;
+    if (hold.write) return cycle >= hold.due;
+    return cycle + longint'(hold.beats - 1 - beat) >= hold.due;
+  endfunction
+
   // buffer regions
   function uln_tb_region add_region(string name, longint unsigned lo, longint unsigned bytes,
                                     bit writable, bit forbidden = 0);
@@ -274,11 +355,29 @@ class uln_tb_mem;
       end
     end
     if (confined) begin
+      uln_tb_region noted;
       for (longint unsigned line = first; line <= last; line++) begin
         bit held = 0;
         foreach (regions[i]) begin
-          if (!regions[i].forbidden && !regions[i].dormant && regions[i].overlaps_lines(line, line)
-              ) begin
+          if (!regions[i].forbidden && !regions[i].dormant && regions[i].overlaps_lines(
+                  line, line
+              )) begin
+            held = 1;
+            break;
+          end
+        end
+
+        // A job waiting for its process is judged by the environment once the holder's record
+        // shows when the process was handed over. Lines the holder's blocks cover as well are
+        // passed on as shared, because such a burst may be the holder's own.
+        foreach (regions[i]) begin
+          if (regions[i].queued && !regions[i].forbidden && regions[i].overlaps_lines(
+                  line, line
+              )) begin
+            if (watch != null && regions[i] != noted) begin
+              noted = regions[i];
+              watch.queued_access(this, regions[i], burst, held);
+            end
             held = 1;
             break;
           end
@@ -295,6 +394,17 @@ class uln_tb_mem;
         end
       end
     end
+  endfunction
+
+  // called by the memory model in the first cycle an address is presented
+  function void note_request(bit write, int id, longint unsigned addr, int beats);
+    uln_tb_burst_t burst;
+    burst.cycle = cycle;
+    burst.write = write;
+    burst.id = id;
+    burst.addr = addr;
+    burst.beats = beats;
+    requests.push_back(burst);
   endfunction
 
   function void note_response(bit write, int id, longint unsigned addr, int beats, logic [1:0] resp,
@@ -331,7 +441,8 @@ class uln_tb_mem;
       first = b;
       while (b < AXI_BYTES && strb[b]) b++;
       foreach (regions[i]) begin
-        if (regions[i].writable && !regions[i].dormant && line_addr + first >= regions[i].lo &&
+        if (regions[i].writable && (!regions[i].dormant || regions[i].queued) &&
+            line_addr + first >= regions[i].lo &&
             line_addr + b <= regions[i].hi) begin
           covered = 1;
           break;

@@ -385,10 +385,14 @@ or a weakness, with its reason.
   reaches it deterministically instead: its memory model holds both bursts
   and releases them in chosen cycles, and the slot gets one merged error
   pulse. The completion record of such a job is not checked at the top level.
-- The HARQ address check ends a job's hold on its process when the job's
-  record reaches memory, which is later than the issue of the record that the
-  specification names. A later job that touched the process in those few
-  cycles would fail a test although the design is right. No test has hit it.
+- The HARQ address check cannot see the issue of a record, where the
+  specification ends a job's hold on its process. It rejects a later job's
+  soft-buffer burst only when it comes no later than the holder's last
+  response, and counts one between that response and the holder's record
+  address as inside the window (`tb_harq_record_window` reaches it). A design
+  that released the process inside that window would pass the check, and
+  would differ from the specification only when the holder is killed there,
+  which no test does.
 - `make coverage` has not completed in one run. Its instrumented builds
   took about 57 minutes each (32-lane and 384-lane default builds side by
   side, load near 30 on the shared machine), far beyond the CI budget. The
