@@ -526,6 +526,11 @@ Tests
      - The case of ``tb_harq_pending_abort_behind`` on process 23, with data write responses at their usual latency and CPL_CTRL.ENABLE cleared for 20,000 cycles from the resume, so the aborted job's record waits while the combining job is fetched. The combining job must wait for the aborted job's record, complete HARQ invalid and move no data, and the table must hold 23.
      - pending-aborted job whose record waits
      - HARQ ownership (a job aborted before it was fetched holds its process)
+   * - ``tb_harq_record_window``
+     - full 32
+     - A first transmission on process 50 (no reports, one payload beat) with its combining job waiting in another ring. The payload write response is held, the data master's address channel is stopped, and a job on process 51 is posted until its payload address is presented. The payload response is then released, so the record is issued while its address cannot be presented. The combining job must read the process before any completion address appears, and the read must fall after the holder's last response and before its record address. All three jobs must match the model, the window count must be non-zero and the invalid-process table must stay empty.
+     - combining job dispatched between the holder's record issue and its record address
+     - HARQ ownership (the hold ends at the issue of the record)
    * - ``tb_reset_first_cycle``
      - full 32
      - With random ready and latency on both masters, HARQ first transmissions and decode jobs run until a data write burst is half done with data reads open, and an AXI-Lite write and read have been taken and are waiting for their responses. ``rst_n`` is pulled low for 3 cycles, and in a second round, with a HARQ write burst half done, for 1 cycle. No AXI-Lite ready or response is high in reset. In the first cycle with ``rst_n`` high a read of ARB_WEIGHT_LO and a write of ARB_WEIGHT_HI are presented, and ``arready``, ``awready`` and ``wready`` must all be high in that cycle. The read returns the reset value, the write takes effect, every other register holds its reset value, no burst follows for 500 cycles, and HARQ and decode jobs then match the model.

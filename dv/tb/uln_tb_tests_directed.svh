@@ -9,6 +9,7 @@
       "rw_error_cycle": test_rw_error_cycle();
       "ncb_filler": test_ncb_filler();
       "short_g": test_short_g();
+      "harq_record_window": test_harq_record_window();
       default: found = 1'b0;
     endcase
   endtask
@@ -493,6 +494,94 @@
     env.drain(2_000_000, "decode after the error pairs");
     $display("read and write errors: %0d trials, %0d with both in one cycle", trials, same);
     env.check(same != 0, "no trial put a read and a write error of one slot in the same cycle");
+  endtask
+
+  // A combining job reaches its process after the holder's last response and before the holder's
+  // record address appears, because that address waits behind another job's payload address on a
+  // stopped address channel. The combining job is dispatched after the holder's record issue and
+  // must match the model.
+  task automatic test_harq_record_window();
+    localparam int PROCESS = 50;
+    uln_tb_vec pair[$];
+    uln_tb_vec others[$];
+    uln_tb_job first;
+    uln_tb_job second;
+    uln_tb_job other;
+    uln_tb_hold payload;
+    longint unsigned start;
+    longint unsigned released;
+    longint unsigned touched = 0;
+    bit record_seen = 0;
+
+    harq_vectors("harq.vec", 10, pair);
+    harq_vectors("harq.vec", 11, others);
+    env.data_mem.set_quiet();
+    harq_start(pair[0], 8'h07);
+
+    // the first transmission writes one payload beat and no reports, so holding that write's
+    // response leaves it with no address still to send
+    first = harq_job(pair[0], 0, PROCESS, "first transmission, record held back");
+    first.overrides["report"] = 0;
+    first.out_align = 0;
+    second = harq_job(pair[1], 1, PROCESS, "combining job inside the record window");
+    other = harq_job(others[0], 2, PROCESS + 1, "payload address stopped at the data master");
+    env.post(first, 0);
+    payload = env.data_mem.add_hold(1, 4, first.out_addr, first.out_addr + first.out_bytes, 2'b00);
+    env.advance(0);
+    harq_wait_reads(first);
+    env.post(second);
+
+    start = env.cycle();
+    while (!payload.waiting && env.cycle() - start < 200_000) env.wait_cycles(1);
+    env.check(payload.waiting, "the first transmission's payload write never arrived");
+
+    // the other job's payload address stops the channel, so no later address is presented
+    env.data_mem.aw_ready_pct = 0;
+    env.post(other);
+    start = env.cycle();
+    forever begin
+      uln_tb_burst_t request;
+      if (env.data_mem.requests.size() != 0) begin
+        request = env.data_mem.requests[$];
+        if (other.out_region.overlaps_lines(request.addr >> 6, request.addr >> 6) ||
+            (other.report_region != null &&
+             other.report_region.overlaps_lines(request.addr >> 6, request.addr >> 6)))
+          break;
+      end
+      if (env.cycle() - start > 200_000) begin
+        env.fail("the other job's payload address never reached the data master");
+        break;
+      end
+      env.wait_cycles(1);
+    end
+
+    // the record of the first job can now be issued, but its address cannot be presented
+    env.data_mem.release_hold(payload, 1);
+    released = env.cycle();
+    start = released;
+    while (touched == 0 && env.cycle() - start < 200_000) begin
+      touched = harq_first_burst(second, 0, released);
+      env.wait_cycles(1);
+    end
+    foreach (env.data_mem.requests[i]) begin
+      if (env.data_mem.requests[i].id == 7 && env.data_mem.requests[i].cycle >= released)
+        record_seen = 1;
+    end
+    $display("[%0d] record window: payload response released at %0d, combining read at %0d, record address presented %0d",
+             env.cycle(), released, touched, record_seen);
+    env.check(touched != 0,
+              "the combining job did not read its process while the address channel was stopped");
+    env.check(!record_seen, "a completion address was presented while the address channel was stopped");
+
+    env.data_mem.aw_ready_pct = 100;
+    env.drain(400_000, "record window");
+    env.check(first.record_request > touched && touched > first.last_response, $sformatf(
+              "combining read at %0d, holder's last response at %0d, record address at %0d",
+              touched, first.last_response, first.record_request));
+    env.check(env.harq_window_touches != 0,
+              "no access was counted between the holder's last response and its record address");
+    harq_table('{}, "after the record window");
+    env.data_mem.holds.delete();
   endtask
 
   // a job the validation rules refuse, expected from the rule and not from the testbench's table
