@@ -1,19 +1,16 @@
 # directed top-level cases, one test per case item of run_directed
 
-TB_DIRECTED_SMALL := r13_reuse r13_old_in_slot seq_wrap irq_saturation abort_error_cycle ncb_filler
+TB_DIRECTED_SMALL := r13_reuse r13_old_in_slot seq_wrap irq_saturation abort_error_cycle ncb_filler \
+	harq_record_window
 TB_DIRECTED_LARGE := rw_error_cycle short_g
-TB_DIRECTED_HARQ := harq_record_window
 
-TESTS += $(addprefix tb_,$(TB_DIRECTED_SMALL) $(TB_DIRECTED_LARGE) $(TB_DIRECTED_HARQ))
+TESTS += $(addprefix tb_,$(TB_DIRECTED_SMALL) $(TB_DIRECTED_LARGE))
 
-.PHONY: $(addprefix run-tb_,$(TB_DIRECTED_SMALL) $(TB_DIRECTED_LARGE) $(TB_DIRECTED_HARQ))
+.PHONY: $(addprefix run-tb_,$(TB_DIRECTED_SMALL) $(TB_DIRECTED_LARGE))
 
-$(addprefix run-tb_,$(TB_DIRECTED_SMALL)): run-tb_%: $(TB_SMALL) model-cases vectors
+$(addprefix run-tb_,$(TB_DIRECTED_SMALL)): run-tb_%: $(TB_SMALL) model-cases vectors harq-cases
 	$(call tb_run,tb_$*,$(TB_SMALL),+test=$*)
 
 # both need blocks of more than one code block, which the 32-lane build cannot decode
 $(addprefix run-tb_,$(TB_DIRECTED_LARGE)): run-tb_%: $(TB_LARGE) model-cases vectors
 	$(call tb_run,tb_$*,$(TB_LARGE),+test=$*)
-
-$(addprefix run-tb_,$(TB_DIRECTED_HARQ)): run-tb_%: $(TB_SMALL) model-cases harq-cases
-	$(call tb_run,tb_$*,$(TB_SMALL),+test=$*)
