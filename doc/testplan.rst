@@ -411,6 +411,11 @@ Tests
      - A read error inside block 1 of a multi-block job, a payload write error, and an abort while a multi-block job decodes, each with every multi-block job queued behind it.
      - ``c_kill_token``, ``c_kill_concat``
      - R1 (multi-block)
+   * - ``tb_rw_error_cycle``
+     - 384
+     - The multi-block job with the most blocks on ring 0 and another multi-block job on ring 1, nine times. The first LLR burst of the job's last block is held with SLVERR on its last beat, and its first payload burst is held with a SLVERR write response. Once both wait, the write response and the read's last beat are released at skews of -4 to 4 cycles. At skew 0 both must be taken in one cycle. The job must complete once with bus error and BLOCKS equal to C, the job beside it and two jobs after the sweep must match the model, and at some skew the data master's read and write error captures of the slot must meet (probe).
+     -
+     - an error fails only its own job, read and write errors of one slot in one cycle
    * - ``tb_throughput``
      - 384
      - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. A core below 2.5 bits per clock fails the test.

@@ -443,57 +443,102 @@
   endtask
 
   // a read and a write error response of one slot in the same cycle complete the job once
+  // The job's last block has its first LLR burst held at the memory, so blocks ahead of it decode
+  // and write payload while that read is open. The held read answers OKAY on every beat but its
+  // last, which carries SLVERR, and the first payload burst is held for a SLVERR write response.
+  // Once both wait, the write response goes out and the read's last beat skew cycles after it.
+  task automatic rw_error_pair(uln_tb_vec vec, uln_tb_vec beside, int skew, output bit bus_met,
+                               output bit captures_met);
+    uln_tb_job job = make_job(vec, 0, $sformatf("read and write error, skew %0d", skew));
+    uln_tb_job other = make_job(beside, 1, $sformatf("beside the error pair, skew %0d", skew));
+    uln_tb_hold read;
+    uln_tb_hold write;
+    longint unsigned unit = vec.get("qm") * vec.get("layers");
+    longint unsigned e_last = unit * ((vec.get("g") / unit + vec.c - 1) / vec.c);
+    longint unsigned last_block;
+    longint unsigned start;
+
+    job.expect_kind = EXPECT_STATUS;
+    job.exp_status = int'(hdr("ULN_ST_BUS_ERROR"));
+    job.blocks_exact = 1;
+    env.post(job, 0);
+    env.post(other, 0);
+
+    // the line after the one block C-2 ends in, so the held burst is one of the last block's
+    last_block = ((job.in_addr + job.in_bytes - e_last) >> 6 << 6) + 64;
+    read = env.data_mem.add_hold(0, 1, last_block, job.in_addr + job.in_bytes, 2'b10);
+    write = env.data_mem.add_hold(1, 4, job.out_addr, job.out_addr + job.out_bytes, 2'b10);
+    read_write_met = 0;
+    env.advance(0);
+    env.advance(1);
+
+    start = env.cycle();
+    while (!(read.waiting && write.waiting) && env.cycle() - start < 400_000) begin
+      env.wait_cycles(1);
+      if (env.cycle() % 64 == 0) env.service();
+    end
+    env.check(read.waiting && write.waiting, $sformatf(
+              "skew %0d: the held read (%0d) and write (%0d) never waited together", skew,
+              read.waiting, write.waiting));
+    env.data_mem.release_pair(read, write, read.beats + 8, skew);
+    env.wait_job(job, 400_000);
+    env.drain(1_000_000, $sformatf("job beside the error pair, skew %0d", skew));
+
+    bus_met = read.waiting && write.waiting && read.answered == write.answered;
+    captures_met = read_write_met;
+    $display(
+        "read and write errors: skew %0d, read of %0d beats at 0x%0h held %0d cycles, write at 0x%0h held %0d cycles, responses taken at %0d and %0d, captures met %0d",
+        skew, read.beats, read.addr, write.answered - read.waiting_since, write.addr,
+        write.answered - write.waiting_since, read.answered, write.answered, captures_met);
+    if (read.waiting && write.waiting) begin
+      env.check(longint'(read.answered) - longint'(write.answered) == longint'(skew), $sformatf(
+                "skew %0d: read response taken at %0d and write response at %0d", skew,
+                read.answered, write.answered));
+    end
+    env.data_mem.holds.delete();
+  endtask
+
   task automatic test_rw_error_cycle();
     uln_tb_vec list[$];
     uln_tb_vec found[$];
     uln_tb_vec vec;
-    int same = 0;
-    int trials = 0;
+    uln_tb_vec beside;
+    int bus_skew = 99;
+    int capture_skew = 99;
 
     bulk("multiblock.vec", list);
     usable(list, "multiblock", found);
     foreach (found[i]) if (vec == null || found[i].c > vec.c) vec = found[i];
+    foreach (found[i]) begin
+      if (found[i] != vec && (beside == null || found[i].c < beside.c)) beside = found[i];
+    end
     if (vec == null) $fatal(1, "FAIL: multiblock.vec has no usable job");
+    if (beside == null) beside = vec;
+    $display("read and write errors: %0d blocks, Zc %0d, %0d LLR bytes", vec.c, vec.zc,
+             vec.llr.size());
     env.data_mem.set_quiet();
     env.reset();
-    env.start(vec, 8'h01, 32, 64);
+    env.start(vec, 8'h03, 32, 64);
     watch_job_table();
 
-    // read data is throttled so the last block is still being read when the first block's
-    // payload goes out, and the write latency is swept until the two error responses meet
-    for (int latency = 2; latency < 400 && same == 0; latency += 6) begin
-      uln_tb_job job = make_job(vec, 0, $sformatf("read and write error, write latency %0d", latency));
-      uln_tb_err_rule reads;
-      uln_tb_err_rule writes;
-      longint unsigned last_block = job.vec.llr.size() * (vec.c - 1) / vec.c;
-      trials++;
-      job.expect_kind = EXPECT_STATUS;
-      job.exp_status = int'(hdr("ULN_ST_BUS_ERROR"));
-      job.blocks_exact = 1;
-      env.data_mem.r_valid_pct = 6;
-      env.data_mem.write_latency_min = latency;
-      env.data_mem.write_latency_max = latency;
-      env.post(job, 0);
-      reads = env.data_mem.add_error(0, 1, job.in_addr + last_block, job.in_addr + job.in_bytes, 0,
-                                     1000, 2'b10);
-      writes = env.data_mem.add_error(1, 4, job.out_addr, job.out_addr + job.out_bytes, 0, 1000,
-                                      2'b10);
-      read_write_met = 0;
-      env.advance(0);
-      env.wait_job(job, 2_000_000);
-      env.data_mem.rules.delete();
-      if (read_write_met) same++;
-      if (trials == 1) begin
-        $display("read and write errors: first trial gave %0d read and %0d write error responses",
-                 reads.hits, writes.hits);
-      end
-      env.wait_cycles(200);
+    // the unit bench finds the error captures a few cycles off the bus responses, so the read is
+    // swept around the write
+    for (int skew = -4; skew <= 4; skew++) begin
+      bit bus_met;
+      bit captures_met;
+      rw_error_pair(vec, beside, skew, bus_met, captures_met);
+      if (bus_met && bus_skew == 99) bus_skew = skew;
+      if (captures_met && capture_skew == 99) capture_skew = skew;
     end
-    env.data_mem.set_quiet();
     env.post(make_job(vec, 0, "decode after the error pairs"));
+    env.post(make_job(beside, 1, "decode after the error pairs"));
     env.drain(2_000_000, "decode after the error pairs");
-    $display("read and write errors: %0d trials, %0d with both in one cycle", trials, same);
-    env.check(same != 0, "no trial put a read and a write error of one slot in the same cycle");
+    $display(
+        "read and write errors: responses met at the data master at skew %0d, error captures of the slot met at skew %0d",
+        bus_skew, capture_skew);
+    env.check(bus_skew == 0, "the read and write error responses were not taken in one cycle");
+    env.check(capture_skew != 99,
+              "no skew put the read and write error captures of the slot in one cycle");
   endtask
 
   // A combining job reaches its process after the holder's last response and before the holder's

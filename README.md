@@ -107,8 +107,7 @@ which is then committed.
 `make coverage` runs every 32-lane top-level test and, on one instrumented
 384-lane build, `tb_large`, `tb_multiblock`, the two-core tests,
 `tb_harq_multiblock`, `tb_encode_large` and `tb_encode_throughput`. The
-throughput tests, `tb_kill_multiblock`, `tb_short_g` and the known failing
-`tb_rw_error_cycle` are left out.
+throughput tests, `tb_kill_multiblock` and `tb_short_g` are left out.
 
 The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
@@ -377,14 +376,6 @@ or a weakness, with its reason.
   table generator refuses a schedule that reads a parity column within 4
   steps of its write, and the core refuses to elaborate if that gap no
   longer covers its pipeline.
-- `tb_rw_error_cycle` (384 lanes) fails: no write latency it tries brings a
-  read and a write error response of one slot to the data master in the same
-  cycle. It stays in `dv/known_failing.txt` and was not rerun with the current
-  testbench. The 32-lane build cannot reach the case, because a job there has
-  one block and writes its payload only after all its reads. `dma_unit`
-  reaches it deterministically instead: its memory model holds both bursts
-  and releases them in chosen cycles, and the slot gets one merged error
-  pulse. The completion record of such a job is not checked at the top level.
 - The HARQ address check cannot see the issue of a record, where the
   specification ends a job's hold on its process. It rejects a later job's
   soft-buffer burst only when it comes no later than the holder's last
