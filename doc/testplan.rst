@@ -111,9 +111,8 @@ Neither point is visible at the ports, so the testbench bounds both by port
 events. Dispatch comes after the read response of the job's descriptor. The
 issue comes after the last response of any burst of the job, and before the
 first cycle in which the address of its record write is presented on the
-data master. That
-address can trail the issue by any number of cycles when another write
-address ahead of it is not accepted.
+data master. That address can trail the issue by any number of cycles when
+another write address ahead of it is not accepted.
 
 A HARQ job's soft blocks become live with its descriptor's read response
 when no earlier job on the process is waiting for its record, and otherwise

@@ -380,10 +380,14 @@ or a weakness, with its reason.
   specification ends a job's hold on its process. It rejects a later job's
   soft-buffer burst only when it comes no later than the holder's last
   response, and counts one between that response and the holder's record
-  address as inside the window (`tb_harq_record_window` reaches it). A design
-  that released the process inside that window would pass the check, and
-  would differ from the specification only when the holder is killed there,
-  which no test does.
+  address as inside the window (`tb_harq_record_window` reaches it). On
+  lines that the holder's blocks also cover, which is every line when the
+  two jobs have the same block sizes, it cannot tell a later job's burst from
+  the holder's, so the order of two jobs on one process rests there on
+  `tb_harq_lock` and the soft-buffer comparison with the model. A design
+  that released the process inside the window would pass, and would differ
+  from the specification only when the holder is killed there, which no test
+  does.
 - `make coverage` has not completed in one run. Its instrumented builds
   took about 57 minutes each (32-lane and 384-lane default builds side by
   side, load near 30 on the shared machine), far beyond the CI budget. The
