@@ -43,6 +43,9 @@ Testbench
    * - DPI-C
      - ``dv/tb/uln_tb_dpi.c``
      - header constants, descriptor packing, record unpacking, vector parsing
+   * - probe
+     - ``dv/tb/uln_tb_probe.svh``
+     - every read of design state through the hierarchy (see Probe below)
 
 The memory model accepts each channel with a programmable ready
 probability and returns each burst after a random latency. Bursts of one ID
@@ -52,6 +55,17 @@ address range, ID and burst count and answers them with SLVERR or DECERR on
 every beat. A burst with an error response does not write memory. The model
 resets its ports with ``rst_n`` and keeps the memory contents. Unwritten
 memory reads as an address-dependent pattern.
+
+A hold takes the first burst of a direction, ID and address range and keeps
+its response back until the test releases it. A held read is ready from its
+address handshake and a held write once its last data beat is in. A released
+burst is answered at the cycle the test names, ahead of every other burst
+and regardless of the valid probability, and a held read goes out one beat
+per cycle with OKAY on every beat but the last, which carries the hold's
+response. Two holds released as a pair place the write response and the
+read's last beat a chosen number of cycles apart, so an error on each can
+be brought to the data master in one cycle. The model also keeps the cycle
+in which each write address is first presented, before it is accepted.
 
 Buffers of each job are placed at random byte alignment in their own 64-byte
 lines, starting just below the 8 GB boundary so that addresses carry into
@@ -84,7 +98,7 @@ Checks on every test
    * - HARQ master
      - no burst on the HARQ master when ``HARQ_EN`` is 0
    * - HARQ soft buffer
-     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
+     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process or waits for it, judged as described below (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
    * - register responses
      - every AXI4-Lite response is OKAY
    * - watchdog
@@ -92,14 +106,43 @@ Checks on every test
    * - layouts
      - at start, a descriptor packed through the header equals ``uln_desc_t`` of the shared package, and a ``uln_cpl_t`` record unpacks to the same fields through the header
 
-Dispatch and the issue of a record are not visible at the ports, so the
-testbench bounds ownership by two port events. A HARQ job's soft blocks
-become live when the read response of its descriptor arrives, and only while
-no HARQ job fetched earlier on the same process is still without a record.
-They stop being live when the job's own record is written to the completion
-ring. A job that waits for its process therefore owns nothing, and a burst
-that reaches its blocks before the job ahead of it has written its record
-fails the test.
+A HARQ job holds its process from dispatch to the issue of its record.
+Neither point is visible at the ports, so the testbench bounds both by port
+events. Dispatch comes after the read response of the job's descriptor. The
+issue comes after the last response of any burst of the job, and before the
+first cycle in which the address of its record write is presented on the
+data master. That address can trail the issue by any number of cycles when
+another write address ahead of it is not accepted.
+
+A HARQ job's soft blocks become live with its descriptor's read response
+when no earlier job on the process is waiting for its record, and otherwise
+the job is queued. A burst that reaches the blocks of a queued job is judged
+when the holder's record is written to the completion ring. Jobs of one
+process share the lines of their blocks, so a burst on a line that the
+holder's blocks cover as well may be the holder's own. Such a burst is
+passed if it comes no later than the holder's last response. A burst on a
+line outside the holder's blocks fails the test if it comes that early. A
+burst of either kind accepted between the holder's last response and its
+record address is counted as inside the window that the ports cannot
+resolve. Soft-buffer responses count towards the holder's last response only
+while no job waits behind it. A queued job that completes without becoming
+the holder, such as one aborted while it waits, must have reached no line
+outside the holder's blocks. When no job is queued behind it, a holder whose
+blocks see a burst at or after its own record's address fails the test.
+
+The check never fails a correct design, because every burst it rejects was
+accepted before a port event that precedes the issue. It can miss a later
+job that starts on its process too early, because on shared lines its
+bursts cannot be told from the holder's. The order of two jobs on one
+process is checked instead by ``tb_harq_lock`` (the later job's first read
+after every write of the earlier one has its response and every line was
+written) and by the soft-buffer comparison with the model after each job. A
+design that released the process between the holder's last response and the
+issue changes no data, because every write of the holder already has its
+response, and it differs from the specification only when the holder is
+killed inside the window, where the later job must complete HARQ invalid.
+No test aborts a holder inside the window yet. The window itself is reached
+by ``tb_harq_record_window``.
 
 The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
 because the header's ``ULN_ENTRY_VALID`` is bit 31, which only fits
@@ -138,6 +181,43 @@ data only after an address, and ``awready``, ``wready``, ``arready``,
 and was already low at the edge before. Accesses may be taken again in the
 first cycle with ``rst_n`` high.
 When ``rtl/chk/uln_axi_chk.sv`` is present it is bound on both masters as well.
+
+Probe
+-----
+
+Some tests need the order of two events inside the design, which the ports
+do not show. They read design state through ``dv/tb/uln_tb_probe.svh``, which
+holds every hierarchical name that the top-level tests use, so a rename in
+the RTL is fixed in that file alone. The bound checkers and cover modules
+are not part of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reading
+     - Design state
+     - Used by
+   * - core view
+     - per core, the start handshake with its slot and block, the result valid with its slot, block and dropped flag, ``start_ready``, the core state (decoding or not), the retry attempt and slot, and the sequencer's state of the core's two banks
+     - ``tb_cores_order``, ``tb_cores_retry``, ``tb_cores_kill``, ``tb_cores_reset``, ``tb_cores_queues``, ``tb_cores_full``
+   * - fill view
+     - the fill command handshake with its LLR address, core, bank and slot, the input path's done and the bank hand-over
+     - ``tb_cores_kill``, ``tb_fill_harq``
+   * - kill causes
+     - the job table's abort kill and bus error per slot
+     - ``tb_abort_error_cycle``
+   * - error captures
+     - the data master's read and write error captures per slot
+     - ``tb_abort_error_cycle``, ``tb_rw_error_cycle``
+
+Blocks leave the design in block order whichever core decoded them, so
+which core holds a block, when it finishes, and whether two decodes overlap
+cannot be seen at the ports. The abort tests need the cycle in which the
+job table takes each kill cause, and the specification gives no latency from
+an error beat on the bus to the table. ``tb_rw_error_cycle`` places the two
+error responses in one cycle by the memory model's holds and checks that at
+the ports, and uses the error captures only to confirm that they met inside
+the data master too.
 
 Builds and running
 ------------------
@@ -330,6 +410,11 @@ Tests
      - A read error inside block 1 of a multi-block job, a payload write error, and an abort while a multi-block job decodes, each with every multi-block job queued behind it.
      - ``c_kill_token``, ``c_kill_concat``
      - R1 (multi-block)
+   * - ``tb_rw_error_cycle``
+     - 384
+     - The multi-block job with the most blocks on ring 0 and another multi-block job on ring 1, nine times. The first LLR burst of the job's last block is held with SLVERR on its last beat, and its first payload burst is held with a SLVERR write response. Once both wait, the write response and the read's last beat are released at skews of -4 to 4 cycles. At skew 0 both must be taken in one cycle. The job must complete once with bus error and BLOCKS equal to C, the job beside it and two jobs after the sweep must match the model, and at some skew the data master's read and write error captures of the slot must meet (probe).
+     -
+     - an error fails only its own job, read and write errors of one slot in one cycle
    * - ``tb_throughput``
      - 384
      - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. A core below 2.5 bits per clock fails the test.
@@ -445,6 +530,11 @@ Tests
      - The case of ``tb_harq_pending_abort_behind`` on process 23, with data write responses at their usual latency and CPL_CTRL.ENABLE cleared for 20,000 cycles from the resume, so the aborted job's record waits while the combining job is fetched. The combining job must wait for the aborted job's record, complete HARQ invalid and move no data, and the table must hold 23.
      - pending-aborted job whose record waits
      - HARQ ownership (a job aborted before it was fetched holds its process)
+   * - ``tb_harq_record_window``
+     - full 32
+     - A first transmission on process 50 (no reports, one payload beat) with its combining job waiting in another ring. The payload write response is held, the data master's address channel is stopped, and a job on process 51 is posted until its payload address is presented. The payload response is then released, so the record is issued while its address cannot be presented. The combining job must read the process before any completion address appears, and the read must fall after the holder's last response and before its record address. All three jobs must match the model, the window count must be non-zero and the invalid-process table must stay empty.
+     - combining job dispatched between the holder's record issue and its record address
+     - HARQ ownership (the hold ends at the issue of the record)
    * - ``tb_reset_first_cycle``
      - full 32
      - With random ready and latency on both masters, HARQ first transmissions and decode jobs run until a data write burst is half done with data reads open, and an AXI-Lite write and read have been taken and are waiting for their responses. ``rst_n`` is pulled low for 3 cycles, and in a second round, with a HARQ write burst half done, for 1 cycle. No AXI-Lite ready or response is high in reset. In the first cycle with ``rst_n`` high a read of ARB_WEIGHT_LO and a write of ARB_WEIGHT_HI are presented, and ``arready``, ``awready`` and ``wready`` must all be high in that cycle. The read returns the reset value, the write takes effect, every other register holds its reset value, no burst follows for 500 cycles, and HARQ and decode jobs then match the model.

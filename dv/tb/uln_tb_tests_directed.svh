@@ -9,26 +9,10 @@
       "rw_error_cycle": test_rw_error_cycle();
       "ncb_filler": test_ncb_filler();
       "short_g": test_short_g();
+      "harq_record_window": test_harq_record_window();
       default: found = 1'b0;
     endcase
   endtask
-
-  // job table and data mover signals, read only to tell which of two events came first
-  function bit table_abort_kill(int slot);
-    return $root.uln_tb_top.u_dut.u_fe.u_job_table.kill_by_abort[slot];
-  endfunction
-
-  function bit table_bus_error(int slot);
-    return $root.uln_tb_top.u_dut.u_fe.u_job_table.slot_bus_error[slot];
-  endfunction
-
-  function bit data_read_error(int slot);
-    return $root.uln_tb_top.u_dut.u_dma_data.rd_slot_error[slot];
-  endfunction
-
-  function bit data_write_error(int slot);
-    return $root.uln_tb_top.u_dut.u_dma_data.wr_slot_error[slot];
-  endfunction
 
   task automatic expect_no_pending_abort(string what);
     for (int i = 0; i < int'(hdr("ULN_PENDING_ABORTS")); i++) begin
@@ -459,57 +443,190 @@
   endtask
 
   // a read and a write error response of one slot in the same cycle complete the job once
+  // The job's last block has its first LLR burst held at the memory, so blocks ahead of it decode
+  // and write payload while that read is open. The held read answers OKAY on every beat but its
+  // last, which carries SLVERR, and the first payload burst is held for a SLVERR write response.
+  // Once both wait, the write response goes out and the read's last beat skew cycles after it.
+  task automatic rw_error_pair(uln_tb_vec vec, uln_tb_vec beside, int skew, output bit bus_met,
+                               output bit captures_met);
+    uln_tb_job job = make_job(vec, 0, $sformatf("read and write error, skew %0d", skew));
+    uln_tb_job other = make_job(beside, 1, $sformatf("beside the error pair, skew %0d", skew));
+    uln_tb_hold read;
+    uln_tb_hold write;
+    longint unsigned unit = vec.get("qm") * vec.get("layers");
+    longint unsigned e_last = unit * ((vec.get("g") / unit + vec.c - 1) / vec.c);
+    longint unsigned last_block;
+    longint unsigned start;
+
+    job.expect_kind = EXPECT_STATUS;
+    job.exp_status = int'(hdr("ULN_ST_BUS_ERROR"));
+    job.blocks_exact = 1;
+    env.post(job, 0);
+    env.post(other, 0);
+
+    // the line after the one block C-2 ends in, so the held burst is one of the last block's
+    last_block = ((job.in_addr + job.in_bytes - e_last) >> 6 << 6) + 64;
+    read = env.data_mem.add_hold(0, 1, last_block, job.in_addr + job.in_bytes, 2'b10);
+    write = env.data_mem.add_hold(1, 4, job.out_addr, job.out_addr + job.out_bytes, 2'b10);
+    read_write_met = 0;
+    env.advance(0);
+    env.advance(1);
+
+    start = env.cycle();
+    while (!(read.waiting && write.waiting) && env.cycle() - start < 400_000) begin
+      env.wait_cycles(1);
+      if (env.cycle() % 64 == 0) env.service();
+    end
+    env.check(read.waiting && write.waiting, $sformatf(
+              "skew %0d: the held read (%0d) and write (%0d) never waited together", skew,
+              read.waiting, write.waiting));
+    env.data_mem.release_pair(read, write, read.beats + 8, skew);
+    env.wait_job(job, 400_000);
+    env.drain(1_000_000, $sformatf("job beside the error pair, skew %0d", skew));
+
+    bus_met = read.waiting && write.waiting && read.answered == write.answered;
+    captures_met = read_write_met;
+    $display(
+        "read and write errors: skew %0d, read of %0d beats at 0x%0h held %0d cycles, write at 0x%0h held %0d cycles, responses taken at %0d and %0d, captures met %0d",
+        skew, read.beats, read.addr, write.answered - read.waiting_since, write.addr,
+        write.answered - write.waiting_since, read.answered, write.answered, captures_met);
+    if (read.waiting && write.waiting) begin
+      env.check(longint'(read.answered) - longint'(write.answered) == longint'(skew), $sformatf(
+                "skew %0d: read response taken at %0d and write response at %0d", skew,
+                read.answered, write.answered));
+    end
+    env.data_mem.holds.delete();
+  endtask
+
   task automatic test_rw_error_cycle();
     uln_tb_vec list[$];
     uln_tb_vec found[$];
     uln_tb_vec vec;
-    int same = 0;
-    int trials = 0;
+    uln_tb_vec beside;
+    int bus_skew = 99;
+    int capture_skew = 99;
 
     bulk("multiblock.vec", list);
     usable(list, "multiblock", found);
     foreach (found[i]) if (vec == null || found[i].c > vec.c) vec = found[i];
+    foreach (found[i]) begin
+      if (found[i] != vec && (beside == null || found[i].c < beside.c)) beside = found[i];
+    end
     if (vec == null) $fatal(1, "FAIL: multiblock.vec has no usable job");
+    if (beside == null) beside = vec;
+    $display("read and write errors: %0d blocks, Zc %0d, %0d LLR bytes", vec.c, vec.zc,
+             vec.llr.size());
     env.data_mem.set_quiet();
     env.reset();
-    env.start(vec, 8'h01, 32, 64);
+    env.start(vec, 8'h03, 32, 64);
     watch_job_table();
 
-    // read data is throttled so the last block is still being read when the first block's
-    // payload goes out, and the write latency is swept until the two error responses meet
-    for (int latency = 2; latency < 400 && same == 0; latency += 6) begin
-      uln_tb_job job = make_job(vec, 0, $sformatf("read and write error, write latency %0d", latency));
-      uln_tb_err_rule reads;
-      uln_tb_err_rule writes;
-      longint unsigned last_block = job.vec.llr.size() * (vec.c - 1) / vec.c;
-      trials++;
-      job.expect_kind = EXPECT_STATUS;
-      job.exp_status = int'(hdr("ULN_ST_BUS_ERROR"));
-      job.blocks_exact = 1;
-      env.data_mem.r_valid_pct = 6;
-      env.data_mem.write_latency_min = latency;
-      env.data_mem.write_latency_max = latency;
-      env.post(job, 0);
-      reads = env.data_mem.add_error(0, 1, job.in_addr + last_block, job.in_addr + job.in_bytes, 0,
-                                     1000, 2'b10);
-      writes = env.data_mem.add_error(1, 4, job.out_addr, job.out_addr + job.out_bytes, 0, 1000,
-                                      2'b10);
-      read_write_met = 0;
-      env.advance(0);
-      env.wait_job(job, 2_000_000);
-      env.data_mem.rules.delete();
-      if (read_write_met) same++;
-      if (trials == 1) begin
-        $display("read and write errors: first trial gave %0d read and %0d write error responses",
-                 reads.hits, writes.hits);
-      end
-      env.wait_cycles(200);
+    // the unit bench finds the error captures a few cycles off the bus responses, so the read is
+    // swept around the write
+    for (int skew = -4; skew <= 4; skew++) begin
+      bit bus_met;
+      bit captures_met;
+      rw_error_pair(vec, beside, skew, bus_met, captures_met);
+      if (bus_met && bus_skew == 99) bus_skew = skew;
+      if (captures_met && capture_skew == 99) capture_skew = skew;
     end
-    env.data_mem.set_quiet();
     env.post(make_job(vec, 0, "decode after the error pairs"));
+    env.post(make_job(beside, 1, "decode after the error pairs"));
     env.drain(2_000_000, "decode after the error pairs");
-    $display("read and write errors: %0d trials, %0d with both in one cycle", trials, same);
-    env.check(same != 0, "no trial put a read and a write error of one slot in the same cycle");
+    $display(
+        "read and write errors: responses met at the data master at skew %0d, error captures of the slot met at skew %0d",
+        bus_skew, capture_skew);
+    env.check(bus_skew == 0, "the read and write error responses were not taken in one cycle");
+    env.check(capture_skew != 99,
+              "no skew put the read and write error captures of the slot in one cycle");
+  endtask
+
+  // A combining job reaches its process after the holder's last response and before the holder's
+  // record address appears, because that address waits behind another job's payload address on a
+  // stopped address channel. The combining job is dispatched after the holder's record issue and
+  // must match the model.
+  task automatic test_harq_record_window();
+    localparam int PROCESS = 50;
+    uln_tb_vec pair[$];
+    uln_tb_vec others[$];
+    uln_tb_job first;
+    uln_tb_job second;
+    uln_tb_job other;
+    uln_tb_hold payload;
+    longint unsigned start;
+    longint unsigned released;
+    longint unsigned touched = 0;
+    bit record_seen = 0;
+
+    harq_vectors("harq.vec", 10, pair);
+    harq_vectors("harq.vec", 11, others);
+    env.data_mem.set_quiet();
+    harq_start(pair[0], 8'h07);
+
+    // the first transmission writes one payload beat and no reports, so holding that write's
+    // response leaves it with no address still to send
+    first = harq_job(pair[0], 0, PROCESS, "first transmission, record held back");
+    first.overrides["report"] = 0;
+    first.out_align = 0;
+    second = harq_job(pair[1], 1, PROCESS, "combining job inside the record window");
+    other = harq_job(others[0], 2, PROCESS + 1, "payload address stopped at the data master");
+    env.post(first, 0);
+    payload = env.data_mem.add_hold(1, 4, first.out_addr, first.out_addr + first.out_bytes, 2'b00);
+    env.advance(0);
+    harq_wait_reads(first);
+    env.post(second);
+
+    start = env.cycle();
+    while (!payload.waiting && env.cycle() - start < 200_000) env.wait_cycles(1);
+    env.check(payload.waiting, "the first transmission's payload write never arrived");
+
+    // the other job's payload address stops the channel, so no later address is presented
+    env.data_mem.aw_ready_pct = 0;
+    env.post(other);
+    start = env.cycle();
+    forever begin
+      uln_tb_burst_t request;
+      if (env.data_mem.requests.size() != 0) begin
+        request = env.data_mem.requests[$];
+        if (other.out_region.overlaps_lines(request.addr >> 6, request.addr >> 6) ||
+            (other.report_region != null &&
+             other.report_region.overlaps_lines(request.addr >> 6, request.addr >> 6)))
+          break;
+      end
+      if (env.cycle() - start > 200_000) begin
+        env.fail("the other job's payload address never reached the data master");
+        break;
+      end
+      env.wait_cycles(1);
+    end
+
+    // the record of the first job can now be issued, but its address cannot be presented
+    env.data_mem.release_hold(payload, 1);
+    released = env.cycle();
+    start = released;
+    while (touched == 0 && env.cycle() - start < 200_000) begin
+      touched = harq_first_burst(second, 0, released);
+      env.wait_cycles(1);
+    end
+    foreach (env.data_mem.requests[i]) begin
+      if (env.data_mem.requests[i].id == 7 && env.data_mem.requests[i].cycle >= released)
+        record_seen = 1;
+    end
+    $display("[%0d] record window: payload response released at %0d, combining read at %0d, record address presented %0d",
+             env.cycle(), released, touched, record_seen);
+    env.check(touched != 0,
+              "the combining job did not read its process while the address channel was stopped");
+    env.check(!record_seen, "a completion address was presented while the address channel was stopped");
+
+    env.data_mem.aw_ready_pct = 100;
+    env.drain(400_000, "record window");
+    env.check(first.record_request > touched && touched > first.last_response, $sformatf(
+              "combining read at %0d, holder's last response at %0d, record address at %0d",
+              touched, first.last_response, first.record_request));
+    env.check(env.harq_window_touches != 0,
+              "no access was counted between the holder's last response and its record address");
+    harq_table('{}, "after the record window");
+    env.data_mem.holds.delete();
   endtask
 
   // a job the validation rules refuse, expected from the rule and not from the testbench's table

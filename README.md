@@ -377,18 +377,18 @@ or a weakness, with its reason.
   table generator refuses a schedule that reads a parity column within 4
   steps of its write, and the core refuses to elaborate if that gap no
   longer covers its pipeline.
-- `tb_rw_error_cycle` (384 lanes) fails: no write latency it tries brings a
-  read and a write error response of one slot to the data master in the same
-  cycle. It stays in `dv/known_failing.txt` and was not rerun with the current
-  testbench. The 32-lane build cannot reach the case, because a job there has
-  one block and writes its payload only after all its reads. `dma_unit`
-  reaches it deterministically instead: its memory model holds both bursts
-  and releases them in chosen cycles, and the slot gets one merged error
-  pulse. The completion record of such a job is not checked at the top level.
-- The HARQ address check ends a job's hold on its process when the job's
-  record reaches memory, which is later than the issue of the record that the
-  specification names. A later job that touched the process in those few
-  cycles would fail a test although the design is right. No test has hit it.
+- The HARQ address check cannot see the issue of a record, where the
+  specification ends a job's hold on its process. It rejects a later job's
+  soft-buffer burst only when it comes no later than the holder's last
+  response, and counts one between that response and the holder's record
+  address as inside the window (`tb_harq_record_window` reaches it). On
+  lines that the holder's blocks also cover, which is every line when the
+  two jobs have the same block sizes, it cannot tell a later job's burst from
+  the holder's, so the order of two jobs on one process rests there on
+  `tb_harq_lock` and the soft-buffer comparison with the model. A design
+  that released the process inside the window would pass, and would differ
+  from the specification only when the holder is killed there, which no test
+  does.
 - `make coverage` has not completed in one run. The coverage figures above
   come from its steps run by hand: every 32-lane test as `make run-<test>
   COVERAGE=1 BUILD=build/coverage JOBS=2` on the instrumented default and
@@ -436,10 +436,12 @@ or a weakness, with its reason.
   point and are checked by `tb_rand_init` and `tb_encode_loop` only,
   because no port or bound checker can see them (`doc/testplan.rst` gives
   the reasons).
-- The two-core tests `tb_cores_*` and two directed tests read internal state
-  of the design through the hierarchy (core and sequencer states, job table
-  and data mover signals) to tell which event came first, so a rename there
-  breaks them.
+- The two-core tests `tb_cores_*`, `tb_fill_harq`, `tb_abort_error_cycle`
+  and `tb_rw_error_cycle` read internal state of the design (core and
+  sequencer states, fill commands, job table and data mover error captures),
+  because the order they need is not visible at the ports. Every such name
+  is in `dv/tb/uln_tb_probe.svh`, so a rename breaks the build there and is
+  fixed in that one file.
 - `make mutants` has not been run on the whole table of 50 rows. M01 to M41
   were last run before a failed test without a verdict stopped counting as
   a kill, and M32 and M42 to M53 were run on their own with
