@@ -22,15 +22,22 @@ all: lint test elab
 
 include $(sort $(wildcard rtl/*/*.mk dv/*/*.mk dv/unit/*/*.mk syn/*.mk formal/*.mk))
 
-# Tests run side by side. One make first builds the inputs of every test, so that no two runs build
-# the same folder at once, and each run then takes them as made (-o). The case files and vectors
-# that make test, make coverage and the mutant copies share are made under a lock beside it.
+# Tests run side by side. One make first builds the inputs of every test, the 384-lane builds first
+# because they take longest, so that no two runs build the same folder at once, and each run then
+# takes them as made (-o). The case files and vectors that make test, make coverage and the mutant
+# copies share are made under a lock beside it.
 TEST_SHARED = vectors model-cases encode-cases harq-cases $(TB_TPUT_VECTORS)
 TEST_SHARED_LOCK := $(BUILD)/shared.lock
 TEST_RESULTS := $(BUILD)/results
 
 # formal proofs are tests too, but run only once when the formal target is also a goal
 TEST_LIST = $(if $(filter formal,$(MAKECMDGOALS)),$(filter-out formal_%,$(TESTS)),$(TESTS))
+
+# likewise each top-level testbench is built once when coverage is also a goal: the top-level tests
+# then run only on its instrumented builds, and make test reads their verdicts from there
+TEST_WITH_COVERAGE = $(and $(filter test,$(MAKECMDGOALS)),$(filter coverage,$(MAKECMDGOALS)))
+TEST_TOP = $(filter tb_%,$(TEST_LIST))
+TEST_OWN = $(if $(TEST_WITH_COVERAGE),$(filter-out $(TEST_TOP),$(TEST_LIST)),$(TEST_LIST))
 
 # the builds of one phase share the processors, so each verilator build gets two compile jobs
 TEST_BUILD_JOBS ?= 2
@@ -50,7 +57,7 @@ define test_runs
 	  || echo "shared test inputs failed, see $(1)/shared.log"; } & \
 	if [ -s $(1)/inputs.txt ]; then \
 	  $(MAKE) --no-print-directory -k $(3) JOBS=$(TEST_BUILD_JOBS) $(addprefix -o ,$(TEST_SHARED)) \
-	    $$(sort -u $(1)/inputs.txt) > $(1)/inputs.log 2>&1 \
+	    $$(grep 384 $(1)/inputs.txt | sort -u) $$(grep -v 384 $(1)/inputs.txt | sort -u) > $(1)/inputs.log 2>&1 \
 	  || echo "some test inputs did not build, see $(1)/inputs.log"; fi; \
 	wait
 	@$(MAKE) --no-print-directory -k TEST_DIR=$(1) TEST_ARGS="$(3)" TEST_LABEL="$(4)" \
@@ -70,19 +77,25 @@ $(TEST_DIR)/%.status:
 endif
 
 # every registered test runs, a known failing one is reported but does not fail the target
-test:
-	$(call test_runs,$(TEST_RESULTS),$(TEST_LIST))
+.PHONY: test-runs
+test: $(if $(TEST_WITH_COVERAGE),coverage-runs) test-runs
 	@pass=0; fail=0; known=0; \
 	for t in $(TEST_LIST); do \
-	  status=$$(cat $(TEST_RESULTS)/$$t.status 2>/dev/null); \
+	  dir=$(TEST_RESULTS); \
+	  $(if $(TEST_WITH_COVERAGE),case $$t in (tb_*) dir=$(COV_RUNS) ;; esac;) \
+	  status=$$(cat $$dir/$$t.status 2>/dev/null); \
 	  if [ "$$status" = 0 ]; then pass=$$((pass+1)); \
 	  elif echo " $(KNOWN_FAILING) " | grep -q " $$t "; then known=$$((known+1)); \
 	  else fail=$$((fail+1)); [ -n "$$status" ] || echo "FAIL $$t (no result)"; fi; \
 	done; \
 	$(if $(filter formal,$(MAKECMDGOALS)),echo "formal proofs: run by the formal target";) \
+	$(if $(TEST_WITH_COVERAGE),echo "top-level tests: run on the instrumented builds of the coverage target";) \
 	echo "known issues failing: $$known (listed in dv/known_failing.txt)"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass+fail+known)) -gt 0 ]
+
+test-runs:
+	$(call test_runs,$(TEST_RESULTS),$(TEST_OWN))
 
 clean:
 	rm -rf $(BUILD)

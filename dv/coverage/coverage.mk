@@ -19,17 +19,25 @@ COV_LARGE_TESTS ?= tb_large tb_multiblock tb_kill_multiblock tb_throughput \
 COV_TESTS ?= $(COV_SMALL_TESTS) $(COV_LARGE_TESTS) $(COV_BARE_TESTS)
 COV_LEFT_OUT = $(filter-out $(COV_TESTS),$(filter tb_%,$(TESTS)))
 
-.PHONY: coverage
+.PHONY: coverage coverage-runs
 
 # the runs share the model vectors of the parent build and keep their own instrumented builds; they
 # run side by side like make test
 COV_ARGS = COVERAGE=1 BUILD=$(COV_BUILD) MODEL_BUILD=$(MODEL_BUILD) TB_BULK=$(TB_BULK)
+COV_RUNS = $(COV_BUILD)/runs
 
-coverage:
+# beside make test, every top-level test of make test runs here and prints its verdict as make test
+# does; those left out of COV_TESTS are not merged
+COV_RUN_LIST = $(if $(TEST_WITH_COVERAGE),$(COV_TESTS) $(filter-out $(COV_TESTS),$(TEST_TOP)),$(COV_TESTS))
+COV_LABEL = $(if $(TEST_WITH_COVERAGE),,coverage run: )
+
+coverage-runs:
 	@mkdir -p $(COV_BUILD); rm -f $(COV_BUILD)/results.txt $(COV_BUILD)/*/coverage.dat
-	$(call test_runs,$(COV_BUILD)/runs,$(COV_TESTS),$(COV_ARGS),coverage run: )
+	$(call test_runs,$(COV_RUNS),$(COV_RUN_LIST),$(COV_ARGS),$(COV_LABEL))
+
+coverage: coverage-runs
 	@for t in $(COV_TESTS); do \
-	  case "$$(cat $(COV_BUILD)/runs/$$t.status 2>/dev/null)" in \
+	  case "$$(cat $(COV_RUNS)/$$t.status 2>/dev/null)" in \
 	    0) status=pass ;; \
 	    *) if echo " $(KNOWN_FAILING) " | grep -q " $$t "; then status=known_failing; else status=fail; fi ;; \
 	  esac; \
