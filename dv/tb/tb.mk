@@ -3,7 +3,7 @@ TB_SOURCES := $(addprefix $(TB_DIR)/,uln_tb_pkg.sv uln_tb_axi_if.sv uln_tb_axil_
 	uln_tb_axi_mem.sv uln_tb_axi_chk.sv uln_tb_axil_chk.sv uln_tb_bind.sv uln_tb_top.sv uln_tb_dpi.c \
 	uln_tb_cover.sv uln_tb_cover_bind.sv)
 TB_DEPS = $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c include/*.h rtl/*.f rtl/*/*.f \
-	rtl/*.sv rtl/*/*.sv rtl/core/*.txt)
+	rtl/*.sv rtl/*/*.sv rtl/core/*.txt) $(if $(COVERAGE),dv/coverage/instrument.vlt)
 
 # design checkers whose bind targets are part of the top file list
 TB_CHECKERS ?= $(wildcard rtl/chk/*_chk.f)
@@ -25,16 +25,27 @@ TB_BULK := $(BUILD)/model/vectors
 
 # COVERAGE=1 instruments every testbench build for line, branch and cover point counts. Give such
 # builds a BUILD folder of their own, because make does not rebuild a binary when only flags change.
-TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+# The files that the coverage figures leave out whole carry no line or branch counters, which keeps
+# their cover properties.
+TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user dv/coverage/instrument.vlt)
+
+# the slow-path code (constructors, coverage point tables, settle) runs once, so it is compiled
+# without optimization, which takes much of the build time off an instrumented build
+TB_OPT_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+
+# the 384-lane build is the longest step of make test and make coverage, so it is compiled in more
+# parts than the others
+TB_LARGE_JOBS ?= 4
 
 TB_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
 TB_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
 TB_BARE_SMALL := $(BUILD)/tb_bare_lanes32/Vuln_tb_top
 
+# $(1) lanes, $(2) verilator and compile jobs where they differ from JOBS
 define tb_build
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) $(dir $@) \
-		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include -CFLAGS -O2 $(TB_DIR)/uln_tb.vlt \
+	$(VERILATOR) $(VFLAGS) $(dir $@) $(if $(2),-j $(2)) \
+		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include $(TB_OPT_FLAGS) $(TB_DIR)/uln_tb.vlt \
 		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
 		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) $(TB_COVERAGE_FLAGS) > $(dir $@)build.log 2>&1 \
 		|| { tail -n 40 $(dir $@)build.log; exit 1; }
@@ -44,7 +55,7 @@ $(TB_SMALL): $(TB_DEPS)
 	$(call tb_build,32)
 
 $(TB_LARGE): $(TB_DEPS)
-	$(call tb_build,384)
+	$(call tb_build,384,$(TB_LARGE_JOBS))
 
 $(TB_BARE_SMALL): TB_PARAMS := $(TB_BARE_PARAMS)
 $(TB_BARE_SMALL): $(TB_DEPS)
