@@ -33,18 +33,19 @@ TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user dv/coverag
 # without optimization, which takes much of the build time off an instrumented build
 TB_OPT_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 
-# the 384-lane build is the longest step of make test and make coverage, so it is compiled in more
-# parts than the others
+# The 384-lane build is the longest step of make test and make coverage, so it is compiled in four
+# parts by its own jobs. It runs outside make's job server, where verilator's make would take one
+# slot at a time behind shorter work.
 TB_LARGE_JOBS ?= 4
 
 TB_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
 TB_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
 TB_BARE_SMALL := $(BUILD)/tb_bare_lanes32/Vuln_tb_top
 
-# $(1) lanes, $(2) verilator and compile jobs where they differ from JOBS
+# $(1) lanes, $(2) compile jobs of a build outside the job server
 define tb_build
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) $(dir $@) $(if $(2),-j $(2)) \
+	$(if $(2),env -u MAKEFLAGS) $(VERILATOR) $(VFLAGS) $(dir $@) $(if $(2),--build-jobs $(2) --output-groups $(2)) \
 		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include $(TB_OPT_FLAGS) $(TB_DIR)/uln_tb.vlt \
 		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
 		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) $(TB_COVERAGE_FLAGS) > $(dir $@)build.log 2>&1 \
