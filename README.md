@@ -58,7 +58,7 @@ reports each job in a completion ring. The RTL matches the bit-true model in
 The test command, run by CI:
 
 ```
-make -j$(nproc) -O lint elab test formal mutants
+make -k -j$(nproc) -O lint elab test formal mutants coverage
 ```
 
 It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy
@@ -73,7 +73,7 @@ flow image is missing, and runs the command.
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level tests, ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
-| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds, with per-unit checks (outside CI, see the known issues); see `doc/testplan.rst` |
+| `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds, with per-unit checks; see `doc/testplan.rst` |
 | `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
 | `make synth` | the full default build on ASAP7 at the slow corner: the 384-lane core and the top without cores are synthesized in the OpenROAD flow, and OpenSTA links the two netlists into `uln_top` with no black box left |
 | `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, the build `make pnr` will place |
@@ -87,14 +87,28 @@ flow image is missing, and runs the command.
 | `make fer`, `make harq-gain` | model-level error-rate figures (outside CI) |
 
 Every target runs its independent steps side by side within make's job
-count. `make test` and `make coverage` first build the inputs of all their
-tests in one make, so that no two runs build one folder at once, and then
-run the tests, those on 384-lane builds first. Each Verilator build in that
-phase compiles with two jobs (`TEST_BUILD_JOBS`). The case files and model
-vectors shared by the tests, the coverage runs and the mutant copies are
-made once, under a lock. The mutant rows and the proof tasks take their
-slots from the same job server. When `formal` is among the goals, `make
-test` leaves the proofs to it, so that each proof runs once.
+count, and `-k` lets every target finish and print its verdict after
+another has failed. `make test` and `make coverage` first build the inputs
+of all their tests in one make, the 384-lane builds first, so that no two
+runs build one folder at once, and then run the tests, those on 384-lane
+builds first. Verilator splits each build in that phase into two compile
+units (`TEST_BUILD_JOBS`), which take their slots from make's job server.
+The 384-lane testbench, the longest build, is split into four
+(`TB_LARGE_JOBS`) and compiled by four jobs of its own outside the job
+server, so that it does not wait for slots behind shorter work. The
+testbench builds compile their run-once code (constructors, coverage point
+tables, settle) without optimization. The case files and model vectors
+shared by the tests, the coverage runs and the mutant copies are made once,
+under a lock. The mutant rows and the proof tasks take their slots from the
+same job server.
+
+Each proof and each top-level testbench runs once per command. When
+`formal` is among the goals, `make test` leaves the proofs to it. When
+`coverage` is among the goals, the top-level tests run only on the
+instrumented builds of `make coverage`, and `make test` builds and runs the
+unit tests and counts the top-level verdicts from there. The PASS and FAIL
+lines, the known failing list and the `N passed, N failed` line are those
+of `make test` alone, and a failing top-level test fails both targets.
 
 The eqy proofs of the mutant rows waived as equivalent are kept in
 `dv/mutants/proofs.tsv`, each with the SHA-256 of its inputs: the files that
@@ -107,7 +121,16 @@ which is then committed.
 `make coverage` runs every top-level test of the 32-lane default and bare
 builds and, on one instrumented 384-lane build, every 384-lane test
 (`COV_LARGE_TESTS` in `dv/coverage/coverage.mk`). The known failing
-`tb_rw_error_cycle` is run but not merged.
+`tb_rw_error_cycle` is run but not merged. Beside `make test`, a top-level
+test left out of `COV_TESTS` would run on its instrumented build too,
+without merging its data. The builds count lines, branches and cover
+properties (`--coverage-line --coverage-user`, no toggle coverage).
+`dv/coverage/instrument.vlt` turns the line and branch counters off in the
+testbench, the bound checkers and the generated code table, whose points
+the figures leave out whole, and their cover properties are still counted.
+A figure below its target, a missed cover point not listed in
+`dv/coverage/known_missed.txt`, a passing test without coverage data or a
+missing tool fails the target.
 
 The shipped default build has `LANES` 384, two decoder cores, and the
 encoder, the HARQ combiner and retry. The top-level tests run it at 32 and
@@ -268,7 +291,8 @@ RTL core at the layout's lane count.
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
 | Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
-| `.ci/run` on a clean clone with an empty HOME, all six targets side by side (coverage since left out) | not timed to its end: twice stopped, once at 28 minutes (load about 30, lint done at 8 and elab at 18 minutes) and once at 64 minutes with its Verilator builds still compiling (load 13 to 28), mutant rows killed as expected meanwhile; see the known issues | half an hour aimed at | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, all seven targets side by side with coverage | not timed to its end: on 8 processors at a load average of 17 to 27 from other builds and synthesis runs, the instrumented 384-lane build started 51 s in, was verilated after 5 minutes, and 7 of its 8 compile units were done after 29 minutes; see the known issues | half an hour aimed at | `.ci/run` |
+| 32-lane default testbench build, `JOBS=2`, on the same loaded machine | plain: 23 minutes, 984 s of processor time, 1.0 GB peak per process, 24.1 MB of C++ (5.9 MB run-once code); instrumented before the changes of `make coverage` below: 35.6 MB of C++ (15.6 MB run-once code), its two run-once units at `-O2` unfinished after 75 minutes at 9.0 and 6.9 minutes of processor time each, so no total | none | `make build/tb_full_lanes32/Vuln_tb_top JOBS=2` with and without `COVERAGE=1` |
 | `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
 | eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved: M23 in 1,746 s on four jobs on the narrowed scaler, M39 in 4,326 s on six, at a load average near 30; their records carry the hash of the unchanged hierarchy files | every waived row proved | `scripts/mutants.py equiv M23 M39` |
 
@@ -475,22 +499,30 @@ or a weakness, with its reason.
 - `make elab` reads the 32-lane build in CI. The 384-lane build took about
   15 minutes before the encoder and the combiner were added and is run by
   hand.
-- `make coverage` is not part of `.ci/run`. A clean-clone run of `.ci/run`
-  with all six targets, on 8 processors with a load average of 13 to 28 from
-  that run and other work, was still compiling its Verilator builds after 64
-  minutes, the three instrumented builds among them, so with coverage CI
-  would likely pass its 120-minute limit. Coverage is run by hand until its
-  instrumented builds are cheaper (fewer 384-lane tests, or more compile jobs
-  for the large builds once their memory is measured). `.ci/run` with lint,
-  elab, test, formal and mutants has not been timed to its end either; the
-  earlier serial figures (29 minutes for lint, elab and test, 22 for 38
-  mutant rows) and 12 added rows suggest 45 to 70 minutes on 8 idle
-  processors, which is an estimate and not a measurement, and 2 processors
-  would likely exceed the limit.
+- `.ci/run` with coverage has not been timed to its end, so it is not shown
+  to meet the half hour that CI aims at. In the one run so far, on a
+  machine loaded to 17 to 27 by other builds, the instrumented 384-lane
+  build (36.7 MB of C++, 14.0 MB of it run-once code) took 5 minutes to
+  verilate and over 29 minutes to compile. A clean-clone run of the earlier
+  `.ci/run` without coverage started its plain 384-lane build last, 35
+  minutes in, compiled it one unit at a time under make's job server, and
+  was stopped after about 69 minutes with that build unfinished. No 384-lane
+  instrumented build has been timed alone, and 2 processors would likely
+  exceed the 120-minute limit.
+- The 384-lane instrumented build still counts lines and branches of the
+  lane-replicated modules, which the 32-lane builds count at the same source
+  positions. Leaving them out needs 384-lane coverage data showing that the
+  32-lane tests reach every such point, which has not been produced.
+  The plain 384-lane build gives 22.5 MB of C++ against 24.1 MB at 32
+  lanes, which fits Verilator unrolling loops of at most 64 passes only, and
+  the counters add mostly run-once code, now compiled without optimization.
 - Still serial within CI: the model's case and vector generation, which
   the tests, the coverage runs and the mutant copies wait for, the
-  verilation of each build, each simulation, the mutant rows' 384-lane
-  builds (one at a time, for memory), and the two builds of `make
-  run-harq_unit`.
+  verilation of each build, the instrumented 384-lane build followed by its
+  tests, each simulation, the merge and report of `make coverage` after its
+  last run, the mutant rows' 384-lane builds (one at a time, for memory),
+  and the two builds of `make run-harq_unit`. Every Verilator build but the
+  384-lane testbench compiles one unit at a time when make's job server has
+  no free slot.
 - `uln_dec_core.sv` holds about 510 lines of logic and `uln_rr_ctrl.sv`
   about 450, near the point where a module is split.
