@@ -33,19 +33,20 @@ TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user dv/coverag
 # without optimization, which takes much of the build time off an instrumented build
 TB_OPT_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 
-# The 384-lane build is the longest step of make test and make coverage, so it is compiled in four
-# parts by its own jobs. It runs outside make's job server, where verilator's make would take one
-# slot at a time behind shorter work.
+# The testbench builds are compiled by jobs of their own outside make's job server, where
+# verilator's make would take one slot at a time behind shorter work that no test waits for. The
+# 384-lane build, the longest step of make test and make coverage, is compiled in four parts.
+TB_SMALL_JOBS ?= 2
 TB_LARGE_JOBS ?= 4
 
 TB_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
 TB_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
 TB_BARE_SMALL := $(BUILD)/tb_bare_lanes32/Vuln_tb_top
 
-# $(1) lanes, $(2) compile jobs of a build outside the job server
+# $(1) lanes, $(2) compile jobs
 define tb_build
 	@mkdir -p $(dir $@)
-	$(if $(2),env -u MAKEFLAGS) $(VERILATOR) $(VFLAGS) $(dir $@) $(if $(2),--build-jobs $(2) --output-groups $(2)) \
+	env -u MAKEFLAGS $(VERILATOR) $(VFLAGS) $(dir $@) --build-jobs $(2) --output-groups $(2) \
 		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include $(TB_OPT_FLAGS) $(TB_DIR)/uln_tb.vlt \
 		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
 		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) $(TB_COVERAGE_FLAGS) > $(dir $@)build.log 2>&1 \
@@ -53,14 +54,14 @@ define tb_build
 endef
 
 $(TB_SMALL): $(TB_DEPS)
-	$(call tb_build,32)
+	$(call tb_build,32,$(TB_SMALL_JOBS))
 
 $(TB_LARGE): $(TB_DEPS)
 	$(call tb_build,384,$(TB_LARGE_JOBS))
 
 $(TB_BARE_SMALL): TB_PARAMS := $(TB_BARE_PARAMS)
 $(TB_BARE_SMALL): $(TB_DEPS)
-	$(call tb_build,32)
+	$(call tb_build,32,$(TB_SMALL_JOBS))
 
 .PHONY: tb-build
 tb-build: $(TB_SMALL) $(TB_LARGE)

@@ -93,9 +93,10 @@ of all their tests in one make, the 384-lane builds first, so that no two
 runs build one folder at once, and then run the tests, those on 384-lane
 builds first. Verilator splits each build in that phase into two compile
 units (`TEST_BUILD_JOBS`), which take their slots from make's job server.
-The 384-lane testbench, the longest build, is split into four
-(`TB_LARGE_JOBS`) and compiled by four jobs of its own outside the job
-server, so that it does not wait for slots behind shorter work. The
+The testbench builds, which the top-level tests wait for, are compiled by
+jobs of their own outside the job server, so that they do not wait for
+slots behind shorter work: two for each 32-lane build (`TB_SMALL_JOBS`)
+and four for the 384-lane build (`TB_LARGE_JOBS`), the longest. The
 testbench builds compile their run-once code (constructors, coverage point
 tables, settle) without optimization. The case files and model vectors
 shared by the tests, the coverage runs and the mutant copies are made once,
@@ -291,7 +292,7 @@ RTL core at the layout's lane count.
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
 | Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
-| `.ci/run` on a clean clone with an empty HOME, all seven targets side by side with coverage | not timed to its end: on 8 processors at a load average of 17 to 27 from other builds and synthesis runs, the instrumented 384-lane build started 51 s in, was verilated after 5 minutes, and 7 of its 8 compile units were done after 29 minutes; see the known issues | half an hour aimed at | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, all seven targets side by side with coverage | not timed to its end: on 8 processors at a load average of 17 to 27 from other builds and synthesis runs, the instrumented 384-lane build started 51 s in, was verilated in 5 minutes and compiled in 31, and was ready 37 minutes in; see the known issues | half an hour aimed at | `.ci/run` |
 | 32-lane default testbench build, `JOBS=2`, on the same loaded machine | plain: 23 minutes, 984 s of processor time, 1.0 GB peak per process, 24.1 MB of C++ (5.9 MB run-once code); instrumented before the changes of `make coverage` below: 35.6 MB of C++ (15.6 MB run-once code), its two run-once units at `-O2` unfinished after 75 minutes at 9.0 and 6.9 minutes of processor time each, so no total | none | `make build/tb_full_lanes32/Vuln_tb_top JOBS=2` with and without `COVERAGE=1` |
 | `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
 | eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved: M23 in 1,746 s on four jobs on the narrowed scaler, M39 in 4,326 s on six, at a load average near 30; their records carry the hash of the unchanged hierarchy files | every waived row proved | `scripts/mutants.py equiv M23 M39` |
@@ -503,7 +504,7 @@ or a weakness, with its reason.
   to meet the half hour that CI aims at. In the one run so far, on a
   machine loaded to 17 to 27 by other builds, the instrumented 384-lane
   build (36.7 MB of C++, 14.0 MB of it run-once code) took 5 minutes to
-  verilate and over 29 minutes to compile. A clean-clone run of the earlier
+  verilate and 31 minutes to compile in four units. A clean-clone run of the earlier
   `.ci/run` without coverage started its plain 384-lane build last, 35
   minutes in, compiled it one unit at a time under make's job server, and
   was stopped after about 69 minutes with that build unfinished. No 384-lane
@@ -522,7 +523,10 @@ or a weakness, with its reason.
   tests, each simulation, the merge and report of `make coverage` after its
   last run, the mutant rows' 384-lane builds (one at a time, for memory),
   and the two builds of `make run-harq_unit`. Every Verilator build but the
-  384-lane testbench compiles one unit at a time when make's job server has
-  no free slot.
+  testbench builds compiles one unit at a time when make's job server has
+  no free slot. In the run above the 32-lane instrumented builds still took
+  their slots from the job server and were not done when the 384-lane one
+  was. Their own jobs outside it came after that run and have not been
+  timed.
 - `uln_dec_core.sv` holds about 510 lines of logic and `uln_rr_ctrl.sv`
   about 450, near the point where a module is split.
