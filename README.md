@@ -519,8 +519,9 @@ or a weakness, with its reason.
   the counters add mostly run-once code, now compiled without optimization.
 - Still serial within CI: the model's case and vector generation, which
   the tests, the coverage runs and the mutant copies wait for, the
-  verilation of each build, the instrumented 384-lane build followed by its
-  tests, each simulation, the merge and report of `make coverage` after its
+  verilation of each build, the builds of `make test` and of `make
+  coverage` followed by their runs (a run starts only when every input of
+  the target's tests is built), each simulation, the merge and report of `make coverage` after its
   last run, the mutant rows' 384-lane builds (one at a time, for memory),
   and the two builds of `make run-harq_unit`. Every Verilator build but the
   testbench builds compiles one unit at a time when make's job server has
