@@ -127,8 +127,9 @@ test left out of `COV_TESTS` would run on its instrumented build too,
 without merging its data. The builds count lines, branches and cover
 properties (`--coverage-line --coverage-user`, no toggle coverage).
 `dv/coverage/instrument.vlt` turns the line and branch counters off in the
-testbench, the bound checkers and the generated code table, whose points
-the figures leave out whole, and their cover properties are still counted.
+testbench, the bound and formal checkers, Verilator's std package and the
+generated code table, whose points the figures leave out whole, and their
+cover properties are still counted.
 A figure below its target, a missed cover point not listed in
 `dv/coverage/known_missed.txt`, a passing test without coverage data or a
 missing tool fails the target.
