@@ -293,7 +293,7 @@ RTL core at the layout's lane count.
 | Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
 | Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
-| `.ci/run` on a clean clone with an empty HOME, all seven targets side by side with coverage | not timed to its end: on 8 processors at a load average of 17 to 27 from other builds and synthesis runs, the instrumented 384-lane build started 51 s in, was verilated in 5 minutes and compiled in 31, and was ready 37 minutes in; see the known issues | half an hour aimed at | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, all seven targets side by side with coverage | not timed to its end: on 8 processors at a load average of 13 to 28 from other builds and synthesis runs, the instrumented 384-lane build started 51 s in, was verilated in 5 minutes and compiled in 31, and was ready 37 minutes in; see the known issues | half an hour aimed at | `.ci/run` |
 | 32-lane default testbench build, `JOBS=2`, on the same loaded machine | plain: 23 minutes, 984 s of processor time, 1.0 GB peak per process, 24.1 MB of C++ (5.9 MB run-once code); instrumented before the changes of `make coverage` below: 35.6 MB of C++ (15.6 MB run-once code), its two run-once units at `-O2` unfinished after 75 minutes at 9.0 and 6.9 minutes of processor time each, so no total | none | `make build/tb_full_lanes32/Vuln_tb_top JOBS=2` with and without `COVERAGE=1` |
 | `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
 | eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved: M23 in 1,746 s on four jobs on the narrowed scaler, M39 in 4,326 s on six, at a load average near 30; their records carry the hash of the unchanged hierarchy files | every waived row proved | `scripts/mutants.py equiv M23 M39` |
@@ -503,7 +503,7 @@ or a weakness, with its reason.
   hand.
 - `.ci/run` with coverage has not been timed to its end, so it is not shown
   to meet the half hour that CI aims at. In the one run so far, on a
-  machine loaded to 17 to 27 by other builds, the instrumented 384-lane
+  machine loaded to 13 to 28 by other builds, the instrumented 384-lane
   build (36.7 MB of C++, 14.0 MB of it run-once code) took 5 minutes to
   verilate and 31 minutes to compile in four units. A clean-clone run of the earlier
   `.ci/run` without coverage started its plain 384-lane build last, 35
