@@ -1,9 +1,7 @@
 # OpenSTA on the full top: the netlist without cores linked with the core netlist
 
-define_corners WC
-foreach lib $::env(WC_LIB_FILES) {
-  read_liberty -corner WC $lib
-}
+source [file join [file dirname [info script]] report_procs.tcl]
+read_slow_corner
 
 # core instances
 # Every core instance is the same module, since the core number is a tied input, so the core
@@ -43,59 +41,31 @@ set report_file $::env(REPORTS_DIR)/uln_synth.rpt
 set out [open $report_file w]
 puts $out "core netlist $::env(CORE_NETLIST) linked as [join $instance_types {, }]"
 
-source [file join [file dirname [info script]] report_units.tcl]
-
-# cells and liberty area per unit, and per block inside each core
-array set cells {}
-array set area {}
-array set macros {}
-array set ref_area {}
-array set sub_cells {}
-array set sub_area {}
-foreach cell [get_cells -hierarchical *] {
-  if {[get_property $cell is_hierarchical]} {
-    continue
-  }
-  set ref [get_property $cell ref_name]
-  if {![info exists ref_area($ref)]} {
-    set lib_cell [get_lib_cells -quiet */$ref]
-    set ref_area($ref) [expr {[llength $lib_cell] ? [get_property $lib_cell area] : 0.0}]
-  }
-  set name [get_full_name $cell]
-  set unit [unit_of $name]
-  if {![info exists cells($unit)]} {
-    set cells($unit) 0
-    set area($unit) 0.0
-    set macros($unit) 0
-  }
-  incr cells($unit)
-  set area($unit) [expr {$area($unit) + $ref_area($ref)}]
-  if {[string match fake* $ref]} {
-    incr macros($unit)
-  }
-  if {[string match core* $unit]} {
-    set parts [split $name "/"]
-    set sub "$unit/[expr {[llength $parts] > 2 ? [lindex $parts 1] : {control}}]"
-    if {![info exists sub_cells($sub)]} {
-      set sub_cells($sub) 0
-      set sub_area($sub) 0.0
+# OpenSTA cannot buffer, so every figure below is of the unbuffered synthesized netlists. The
+# core's own report gives the core's figure after repair_design, which is quoted here under its
+# own label so that the two are not mixed up.
+puts $out "figures of this report: unbuffered, both netlists as synthesized"
+set core_summary ""
+if {[file exists $::env(CORE_REPORT)]} {
+  set file [open $::env(CORE_REPORT) r]
+  foreach line [split [read $file] "\n"] {
+    if {[string match "worst slack * before buffering, * after repair_design" $line]} {
+      set core_summary $line
     }
-    incr sub_cells($sub)
-    set sub_area($sub) [expr {$sub_area($sub) + $ref_area($ref)}]
   }
+  close $file
 }
-puts $out "== cells and area per unit (um2, macros counted in cells)"
-set total_cells 0
-set total_area 0.0
-foreach unit [lsort [array names cells]] {
-  puts $out [format "%-16s %9d cells %6d macros %12.1f um2" $unit $cells($unit) $macros($unit) $area($unit)]
-  incr total_cells $cells($unit)
-  set total_area [expr {$total_area + $area($unit)}]
+if {$core_summary == ""} {
+  puts $out "core alone after repair_design: no figure in $::env(CORE_REPORT)"
+} else {
+  puts $out "core alone, from $::env(CORE_REPORT): $core_summary"
 }
-puts $out [format "%-16s %9d cells %6s        %12.1f um2" total $total_cells "" $total_area]
-puts $out "\n== cells and area per core block"
-foreach sub [lsort [array names sub_cells]] {
-  puts $out [format "%-28s %9d cells %12.1f um2" $sub $sub_cells($sub) $sub_area($sub)]
-}
+puts $out ""
 
-source [file join [file dirname [info script]] report_timing.tcl]
+report_cells $out liberty_area "um2 of the liberty cells, macros counted in cells"
+report_reset_paths $out
+set worst_slack [report_setup $out "before buffering"]
+
+report_verdict $out $worst_slack "before buffering"
+close $out
+puts "report written to $report_file"

@@ -1,0 +1,242 @@
+proc unit_of {name} {
+  set top [lindex [split $name "/"] 0]
+  foreach {pattern unit} {
+    {*u_core*} core
+    {*u_fe*} front_end
+    {*u_dma_data*} data_master
+    {*u_dma_harq*} harq_master
+    {*u_seg*} seg_concat
+    {*u_split*} seg_concat
+    {*u_seq*} seg_concat
+    {*u_concat*} seg_concat
+    {*u_done_arb*} seg_concat
+    {*u_input*} input_path
+    {*u_harq*} harq_combiner
+    {*u_enc*} encoder
+  } {
+    if {[string match $pattern $top]} {
+      if {$unit == "core" && [regexp {g_core\\?\[([0-9]+)\\?\]} $top -> index]} {
+        return core$index
+      }
+      return $unit
+    }
+  }
+  return top_glue
+}
+
+# slow corner libraries, for the OpenSTA reports
+proc read_slow_corner {} {
+  define_corners WC
+  foreach lib $::env(WC_LIB_FILES) {
+    read_liberty -corner WC $lib
+  }
+}
+
+# cell areas
+proc liberty_area {ref} {
+  set lib_cell [get_lib_cells -quiet */$ref]
+  return [expr {[llength $lib_cell] ? [get_property [lindex $lib_cell 0] area] : 0.0}]
+}
+
+proc lef_area {ref} {
+  set master [[ord::get_db] findMaster $ref]
+  if {$master == "NULL"} {
+    return 0.0
+  }
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  return [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
+# cells, macros and area per unit, and per block inside each core
+proc report_cells {out area_proc title} {
+  array set ref_area {}
+  array set cells {}
+  array set area {}
+  array set macros {}
+  array set sub_cells {}
+  array set sub_area {}
+  foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+      continue
+    }
+    set ref [get_property $cell ref_name]
+    if {![info exists ref_area($ref)]} {
+      set ref_area($ref) [$area_proc $ref]
+    }
+    set name [get_full_name $cell]
+    set unit [unit_of $name]
+    if {![info exists cells($unit)]} {
+      set cells($unit) 0
+      set area($unit) 0.0
+      set macros($unit) 0
+    }
+    incr cells($unit)
+    set area($unit) [expr {$area($unit) + $ref_area($ref)}]
+    if {[string match fake* $ref]} {
+      incr macros($unit)
+    }
+    if {[string match core* $unit]} {
+      set parts [split $name "/"]
+      set sub "$unit/[expr {[llength $parts] > 2 ? [lindex $parts 1] : {control}}]"
+      if {![info exists sub_cells($sub)]} {
+        set sub_cells($sub) 0
+        set sub_area($sub) 0.0
+      }
+      incr sub_cells($sub)
+      set sub_area($sub) [expr {$sub_area($sub) + $ref_area($ref)}]
+    }
+  }
+
+  puts $out "== cells and area per unit ($title)"
+  set total_cells 0
+  set total_area 0.0
+  foreach unit [lsort [array names cells]] {
+    puts $out [format "%-16s %9d cells %6d macros %12.1f um2" $unit $cells($unit) $macros($unit) \
+      $area($unit)]
+    incr total_cells $cells($unit)
+    set total_area [expr {$total_area + $area($unit)}]
+  }
+  puts $out [format "%-16s %9d cells %6s        %12.1f um2" total $total_cells "" $total_area]
+  if {[array size sub_cells]} {
+    puts $out "\n== cells and area per core block"
+    foreach sub [lsort [array names sub_cells]] {
+      puts $out [format "%-28s %9d cells %12.1f um2" $sub $sub_cells($sub) $sub_area($sub)]
+    }
+  }
+}
+
+# reset paths
+# rst_n has no buffer tree before placement, so its paths to registers and macros are listed and
+# then left out of every setup section. Its paths to output ports stay in, timed with the input
+# delay the SDC gives rst_n.
+proc report_reset_paths {out} {
+  set macro_inputs [get_pins -quiet -of_objects [get_cells -quiet -hierarchical \
+    -filter "ref_name =~ fake*"] -filter "direction == input && is_register_clock == false"]
+  set reset_sinks [concat [all_registers -data_pins] $macro_inputs]
+  puts $out "\n== reset paths to registers before placement (rst_n unbuffered, left out below)"
+  foreach path_end [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
+    -corner WC] {
+    puts $out [format "worst rst_n slack %.1f ps to %s" [get_property $path_end slack] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+  puts $out "\n== reset paths to outputs (timed below)"
+  foreach path_end [find_timing_paths -from [get_ports rst_n] -to [all_outputs] -path_delay max \
+    -corner WC -group_path_count 8 -endpoint_path_count 1] {
+    puts $out [format "rst_n slack %.1f ps to %s" [get_property $path_end slack] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+  set_false_path -from [get_ports rst_n] -to $reset_sinks
+}
+
+proc terminal {name} {
+  if {[llength [get_ports -quiet $name]]} {
+    return [get_ports $name]
+  }
+  return [get_pins $name]
+}
+
+proc instance_of {pin_name} {
+  set slash [string last "/" $pin_name]
+  if {$slash < 0} {
+    return ""
+  }
+  return [string range $pin_name 0 [expr {$slash - 1}]]
+}
+
+# logic cells between the start and end registers, from a fresh search because the points of a
+# listed path end are not kept
+proc path_depth {start end} {
+  set path_end [lindex [find_timing_paths -through [terminal $start] -to [terminal $end] \
+    -path_delay max -corner WC] 0]
+  if {$path_end == ""} {
+    return "?"
+  }
+  set insts [list [instance_of $start] [instance_of $end]]
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set inst [instance_of [get_full_name [get_property $point pin]]]
+    if {$inst != "" && [lsearch -exact $insts $inst] < 0} {
+      lappend insts $inst
+      incr depth
+    }
+  }
+  return $depth
+}
+
+# setup at the slow corner, with the worst endpoints grouped by the unit that holds them
+# The worst path of each unit is written in full to the log. Returns the worst slack in ps.
+proc report_setup {out title} {
+  set period [format %.0f [get_property [get_clocks clk] period]]
+  puts $out "\n== setup $title, corner WC, clock period $period ps"
+  set worst_slack [expr {[sta::worst_slack_cmd max] * 1e12}]
+  puts $out [format "worst slack %.1f ps" $worst_slack]
+  puts $out [format "tns %.1f ps" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
+
+  set path_limit 100000
+  set paths [find_timing_paths -path_delay max -corner WC -group_path_count $path_limit \
+    -endpoint_path_count 1 -sort_by_slack]
+  puts $out "endpoints listed [llength $paths] (limit $path_limit)"
+
+  array set fail_count {}
+  array set worst_path {}
+  array set seen {}
+  foreach path_end $paths {
+    set unit [unit_of [get_full_name [get_property $path_end endpoint]]]
+    if {![info exists fail_count($unit)]} {
+      set fail_count($unit) 0
+      set worst_path($unit) {}
+    }
+    if {[get_property $path_end slack] < 0} {
+      incr fail_count($unit)
+    }
+    # one path per pair of buses, bit indices aside
+    set key [regsub -all {\[[0-9]+\]} "[get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]" {}]
+    if {[llength $worst_path($unit)] < 5 && ![info exists seen($key)]} {
+      set seen($key) 1
+      lappend worst_path($unit) $path_end
+    }
+  }
+
+  puts $out "\n-- worst paths per endpoint unit, $title (slack ps, cells on the path)"
+  set listed {}
+  foreach unit [lsort [array names fail_count]] {
+    foreach path_end $worst_path($unit) {
+      lappend listed [list $unit [get_property $path_end slack] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+  set current ""
+  foreach entry $listed {
+    lassign $entry unit slack start end
+    if {$unit != $current} {
+      puts $out "-- $unit: $fail_count($unit) failing endpoints among those listed"
+      set current $unit
+    }
+    puts $out [format "  %8.1f depth %3s  %s -> %s" $slack [path_depth $start $end] $start $end]
+  }
+  puts $out [format "setup %s %s" $title [expr {$worst_slack < 0 ? "FAILED" : "met"}]]
+
+  set current ""
+  foreach entry $listed {
+    lassign $entry unit slack start end
+    if {$unit != $current} {
+      puts "== $title: $unit"
+      report_checks -corner WC -path_delay max -through [terminal $start] -to [terminal $end] \
+        -fields {fanout cap slew} -digits 1
+      set current $unit
+    }
+  }
+  return $worst_slack
+}
+
+# the verdict line that make greps for, from the section named
+proc report_verdict {out worst_slack title} {
+  puts $out "\nverdict from the setup section $title"
+  if {$worst_slack < 0} {
+    puts $out "setup FAILED"
+  } else {
+    puts $out "setup met"
+  }
+}
