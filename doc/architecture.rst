@@ -563,6 +563,10 @@ order through the update stage and writes the APP and sign stores through one
 in-order write port. A scoreboard bit per column is set at read and cleared
 at write. A read of a column whose bit is set stalls unless the write happens
 in the same cycle, when the written value is forwarded to the shifter input.
+The APP, sign and check-message memories are read for the waiting candidate
+in every cycle, whether it issues or not, so their read enables and
+addresses come from the candidate registers and not from the issue decision.
+The read stage uses the data only after an issue.
 
 The termination unit forms, per drained layer, the parity of the written hard
 decisions and whether any of them changed against the read-time hard decision

@@ -210,12 +210,15 @@ module uln_core_issue
     end
   end
 
-  // memory reads of the issued column
-  assign app_rd_en = fire && cand.use_app;
+  // memory reads of the candidate
+  // The candidate is read in every cycle it waits, whether it fires or not, so that the read
+  // enables come from the candidate flops and not from the fire logic. They drive tens of macro
+  // pins at 384 lanes. The read stage uses the data only after an issue.
+  assign app_rd_en = cand_valid && cand.use_app;
   assign app_rd_col = cand.col;
-  assign sign_rd_en = fire;
+  assign sign_rd_en = cand_valid;
   assign sign_rd_edge = cand.edge_id;
-  assign cm_rd_en = fire;
+  assign cm_rd_en = cand_valid;
   assign cm_rd_layer = cand.layer;
 
   assign info_wr_en = fire;
@@ -284,7 +287,7 @@ module uln_core_issue
           last: cand.last
       };
     end
-    if (fire && forward) begin
+    if (issue && forward) begin
       forward_app  <= wr_app;
       forward_sign <= wr_sign;
     end
