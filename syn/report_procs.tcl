@@ -111,7 +111,7 @@ proc report_cells {out area_proc title} {
 # delay the SDC gives rst_n.
 proc report_reset_paths {out} {
   set macro_inputs [get_pins -quiet -of_objects [get_cells -quiet -hierarchical \
-    -filter "ref_name =~ fake*"] -filter "direction == input && is_register_clock == false"]
+    -filter "ref_name =~ fake*"] -filter "direction == input"]
   set reset_sinks [concat [all_registers -data_pins] $macro_inputs]
   puts $out "\n== reset paths to registers before placement (rst_n unbuffered, left out below)"
   foreach path_end [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
@@ -216,6 +216,7 @@ proc report_setup {out title} {
     }
     puts $out [format "  %8.1f depth %3s  %s -> %s" $slack [path_depth $start $end] $start $end]
   }
+  report_macro_controls $out $title
   puts $out [format "setup %s %s" $title [expr {$worst_slack < 0 ? "FAILED" : "met"}]]
 
   set current ""
@@ -229,6 +230,39 @@ proc report_setup {out title} {
     }
   }
   return $worst_slack
+}
+
+# worst slack into the control pins of each RAM, the macros of one wrapper taken together
+proc report_macro_controls {out title} {
+  set pins [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] \
+    -filter "direction == input"]
+  set controls {}
+  foreach pin $pins {
+    if {[regexp {/(ren_in|raddr_in|wen_in|waddr_in|ce_in|we_in|addr_in)(\[[0-9]+\])?$} \
+      [get_full_name $pin]]} {
+      lappend controls $pin
+    }
+  }
+  puts $out "\n-- RAM control pins, $title (worst slack ps, pin, startpoint)"
+  if {[llength $controls] == 0} {
+    puts $out "no RAM macro"
+    return
+  }
+  array set worst {}
+  foreach path_end [find_timing_paths -to $controls -path_delay max -corner WC \
+    -group_path_count [llength $controls] -endpoint_path_count 1] {
+    set pin [get_full_name [get_property $path_end endpoint]]
+    set ram [regsub {/g_macro.*$} $pin {}]
+    set slack [get_property $path_end slack]
+    if {![info exists worst($ram)] || $slack < [lindex $worst($ram) 0]} {
+      set worst($ram) [list $slack [regsub {^.*/u_macro/} $pin {}] \
+        [get_full_name [get_property $path_end startpoint]]]
+    }
+  }
+  foreach ram [lsort [array names worst]] {
+    lassign $worst($ram) slack pin start
+    puts $out [format "  %8.1f  %-40s %-12s from %s" $slack $ram $pin $start]
+  }
 }
 
 # the verdict line that make greps for, from the section named
