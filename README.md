@@ -75,8 +75,8 @@ flow image is missing, and runs the command.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) on its own copy of the tree against its unit's test |
 | `make coverage` | line, branch and cover point coverage of the top-level tests on instrumented builds, with per-unit checks (outside CI, see the known issues); see `doc/testplan.rst` |
 | `make formal` | every SymbiYosys proof at small sizes, including the two long ones; see `doc/formal.rst` |
-| `make synth` | the full default build on ASAP7 at the slow corner: the 384-lane core and the top without cores are synthesized in the OpenROAD flow, and OpenSTA links the two netlists into `uln_top` with no black box left |
-| `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, the build `make pnr` will place |
+| `make synth` | the full default build on ASAP7 at the slow corner: the 384-lane core and the top without cores are synthesized in the OpenROAD flow, the core is timed as `make synth-core` times it, and OpenSTA links the two netlists into `uln_top` with no black box left |
+| `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, the build `make pnr` will place, timed as synthesized and again after pre-placement buffering |
 | `make pnr` | OpenROAD flow place and route of one decoder core at `PNR_LANES` lanes (13 by default) on ASAP7, then its pass criteria (outside CI) |
 | `make pnr-gate`, `make pnr-gate-synth` | the gate-level core test in Icarus on the routed or the synthesized netlist of `make pnr` (outside CI) |
 | `make pnr-rtl` | the same blocks on the RTL core at `PNR_LANES` lanes in Verilator |
@@ -118,6 +118,20 @@ tied input, which is what lets one core netlist stand for both in `make
 synth`. `make pnr` uses the same two files for one decoder core at a
 reduced lane count, through the flat-port wrapper `uln_core_top` (see
 below).
+
+Synthesis leaves every net unbuffered, and a net into tens of RAM macro
+pins then shows about a nanosecond that the flow removes at floorplan and
+placement. `syn/report_synth.tcl` therefore times a core netlist twice at
+the slow corner, as synthesized and after `repair_design -pre_placement`,
+which buffers the unplaced netlist for fanout, slew and capacitance with no
+wire load and no sizing for timing. The second figure decides whether `make
+synth-core` passes and is the core figure given below. OpenSTA cannot
+buffer, so the linked report of `make synth` times both netlists as
+synthesized. It names the core netlist it linked, says that its own figures
+are unbuffered, and quotes the core's two figures from the core report under
+their own label. `make synth` passes only if the core report and the linked
+report both meet timing. The procedures shared by the three reports are in
+`syn/report_procs.tcl`.
 
 ## Layout
 
