@@ -269,6 +269,8 @@ RTL core at the layout's lane count.
 | Layout, one decoder core at 13 lanes, after the clock tree, placement parasitics, propagated clock at 2,222 ps | 57,049 cells from synthesis, 75,485 standard cells after 11,796 hold buffers, 19 macros, 44.7 percent utilization of 31,114 um2; no unplaced instance; worst setup slack +135.5 ps at WC and +611.5 ps at BC, TNS 0; worst hold slack +48.6 ps at WC and -0.6 ps at BC (TNS -1.3 ps); `rst_n` drives one buffer of a 26-buffer tree, largest fanout 15 | no negative setup or hold slack at WC and BC | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
 | Hold buffers of that layout by the unit of the pin each chain feeds | 11,796: 3,417 between input ports and their input buffers, 1,531 at core control registers, 4,706 in the channel banks (2,531 at flip-flops and 2,175 at macro pins), 838 at the APP RAM, 556 at the check-message RAM, 442 at the Q RAM, 175 at the sign RAM, 100 in the unload, 18 in the issue, 11 at the info RAM and 2 in the CRC | | `make pnr-report PNR_STAGE=4_cts` on the `make pnr` run |
 | Hold endpoints of that layout before the repair, with the flow's clock tree commands run again on its placed database | 1,290 at BC (worst -303.0 ps, TNS -145,819 ps) and 828 at WC (worst -365.8 ps, TNS -158,246 ps, as the flow's own repair log gives); 709 start at an input port and 581 end at a macro pin fed by a flip-flop, none is from flip-flop to flip-flop (table above) | no negative hold slack after the repair | OpenROAD on `3_place.odb` of the `make pnr` run, by hand |
+| Synthesis, one core at 96 lanes, slow corner, RTL before the candidate reads of the issue and the scheduler's narrowed read queue | 230,376 cells, 91 macros; worst slack +637.1 ps as synthesized and +813.8 ps after `repair_design -pre_placement` (30,875 cells added), both at the channel bank ports (from the `comb_core` input before buffering, to the `comb_rd_data` output after) | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=96` |
+| Synthesis, one core at 128 lanes, slow corner, with the candidate reads, before the scheduler's narrowed read queue | 298,175 cells, 117 macros; worst slack +522.0 ps as synthesized and +842.5 ps after `repair_design -pre_placement` (39,827 cells added), both at the channel bank ports; worst control pin after buffering +1,874.7 ps at the APP RAM (its read enable, +1,408.5 ps before) and +1,872.0 ps at the sign RAM (+1,554.5 ps before) | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=128` |
 | Synthesis, one core at 13 lanes, slow corner | 52,539 cells, of which the layer scheduler with its read queue is 13,770; 58,911 before the scheduler change (scheduler and queue 20,175) | below 40,000, so the core is placed whole | `make synth-core SYN_CORE_LANES=13` |
 | Layout after global routing, global-route parasitics, worst of WC and BC | 75,506 standard cells; all 72,908 nets routed globally with no overflow, 624,156 um; worst setup slack +0.5 ps and worst hold slack +0.7 ps, no negative total; no antenna violation; 51 minutes, peak memory 2.1 GB | no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
 | Layout to the end, routed | not finished: detailed routing was ended by signal 9 twice, after about a minute at a 10 GB address-space cap and after 43 minutes without a cap at a peak of 11.8 GB (10 percent of the first iteration done, no violations), both while other builds shared the machine; the best figure is the global route above | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
@@ -304,24 +306,48 @@ or a weakness, with its reason.
   top without cores meets timing on its data paths. With the reset net still
   unbuffered before placement, `rst_n` reaches `s_axil_bvalid` at -189 ps in
   the linked build, where it fans out into both cores.
-- The 384-lane core misses 450 MHz before placement: worst slack -1,488 ps
+- The 384-lane core misses 450 MHz as synthesized: worst slack -1,488 ps
   (`make synth-core SYN_CORE_LANES=384`, from the RTL before the changes
   below). This is the best figure after this run and two earlier ones that
   exceeded a 6 GB memory cap. The failing paths end at RAM macro control
-  pins driven through nets of 54 to 134 macro pins that are not buffered
-  before placement, each costing about 0.9 to 1 ns. The worst runs from the
+  pins driven through nets of 54 to 134 macro pins that synthesis leaves
+  unbuffered, each costing about 0.9 to 1 ns. The worst runs from the
   termination unit's stop through the stop-gated write enable (67 loads) and
   the issue (102 loads) to the APP RAM read enable (54 macros). The drain's
   result RAM read enable fails at -957 ps straight from its flop, because the
   four latched results of 6,144 bits map to 134 register-file macros. The
-  sign RAM read enable fails at -871 ps. Registering each macro column's
-  controls inside the RAM wrapper is not done.
-- The issue now takes the update ahead of the stop gate and looks up the
-  candidate's scoreboard bit a cycle early, which takes the stop-gated write
-  enable and the scoreboard select off the worst path above, the channel bank
-  write ports are registered (+210 ps at 192 lanes before), and the drain
-  keeps its four latched results in flops instead of 134 macros. No core with
-  these changes has been synthesized yet, so their effect is not measured.
+  sign RAM read enable fails at -871 ps. No 384-lane netlist has been timed
+  after `repair_design -pre_placement`, which is the figure `make
+  synth-core` now passes or fails on, so the buffered 384-lane figure is
+  missing. At 96 and 128 lanes buffering adds about 177 and 320 ps to the
+  worst slack. At 128 lanes the worst control pins of the APP, sign and
+  check-message RAMs, which the issue feeds, keep more than 1.8 ns after
+  buffering, and those of the channel banks +944.8 ps, from the `comb_core`
+  input port.
+- The issue takes the update ahead of the stop gate, looks up the
+  candidate's scoreboard bit a cycle early, and reads the APP, sign and
+  check-message memories for the waiting candidate in every cycle, so that
+  the stop and the issue decision no longer reach those read enables. The
+  channel bank write ports are registered (+210 ps at 192 lanes before), and
+  the drain keeps its four latched results in flops instead of 134 macros.
+  None of this has been synthesized at 384 lanes. Still fed through logic
+  are the APP and sign write enable (the update valid gated by the stop,
+  about 72 macros at 384 lanes) and the channel bank read address and
+  enable, which come from the issue decision through the next candidate into
+  48 macros per bank. At 128 lanes neither is among the worst paths after
+  buffering. Registering each macro column's controls inside the RAM wrapper
+  is not done, because the wrapper has no reset for a registered read
+  enable and every caller would have to present its controls a cycle early.
+- The candidate reads take place in stalls too, and the read power that
+  costs has not been estimated.
+- The linked report of `make synth` times the core netlist as synthesized,
+  because OpenSTA cannot buffer. Its core paths into RAM macros therefore
+  carry the unbuffered delays above, and its figure is not comparable with
+  the core's buffered one, which it quotes separately.
+- The reset false path of the synthesis reports did not reach the macro
+  input pins until the pin filter was fixed, so earlier reports timed any
+  `rst_n` path into a macro pin. Which earlier figures that touched was not
+  checked.
 - The AXI-Lite ready and valid outputs are still gated by `rst_n`, so they
   are low from the first reset cycle. `syn/constraint.sdc` gives `rst_n` an
   input delay of 200 ps, which holds only if the SoC drives it straight from
