@@ -121,8 +121,7 @@ which is then committed.
 
 `make coverage` runs every top-level test of the 32-lane default and bare
 builds and, on one instrumented 384-lane build, every 384-lane test
-(`COV_LARGE_TESTS` in `dv/coverage/coverage.mk`). The known failing
-`tb_rw_error_cycle` is run but not merged. Beside `make test`, a top-level
+(`COV_LARGE_TESTS` in `dv/coverage/coverage.mk`). Beside `make test`, a top-level
 test left out of `COV_TESTS` would run on its instrumented build too,
 without merging its data. The builds count lines, branches and cover
 properties (`--coverage-line --coverage-user`, no toggle coverage).
@@ -356,7 +355,12 @@ or a weakness, with its reason.
   the stop and the issue decision no longer reach those read enables. The
   channel bank write ports are registered (+210 ps at 192 lanes before), and
   the drain keeps its four latched results in flops instead of 134 macros.
-  None of this has been synthesized at 384 lanes. Still fed through logic
+  None of this has been synthesized at 384 lanes. A 384-lane core run of
+  the RTL with the bank-write, drain and scoreboard changes (before the
+  candidate reads) was stopped after 2 hours 6 minutes, still in Yosys's
+  coarse passes at a load average of 25 to 30, and the run of the top
+  without cores beside it ended with it, to leave the machine to a
+  clean-clone CI run. Still fed through logic
   are the APP and sign write enable (the update valid gated by the stop,
   about 72 macros at 384 lanes) and the channel bank read address and
   enable, which come from the issue decision through the next candidate into
