@@ -124,7 +124,7 @@ FORMAL_NO_TASK = $(foreach proof,$(FORMAL_ALL),$(if $(FORMAL_TASKS_$(proof)),,$(
 
 formal:
 	@$(MAKE) --no-print-directory -k $(FORMAL_TASK_TARGETS); true
-	@failed="$(FORMAL_NO_TASK)"; \
+	@failed="$(strip $(FORMAL_NO_TASK))"; \
 	for result in $(FORMAL_RESULTS); do \
 	  grep -q "PASS in" $$result 2>/dev/null || failed="$$failed $$(basename $$result .result)"; \
 	done; \
