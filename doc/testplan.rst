@@ -697,8 +697,9 @@ Coverage
 with Verilator's own instrumentation. It runs the top-level tests again on
 builds made with ``COVERAGE=1``, which adds ``--coverage-line`` and
 ``--coverage-user`` to the testbench build and gives every run its own data
-file. These builds and runs are placed in ``$(BUILD)/coverage`` and never
-replace the normal test builds. Every 32-lane test of both configurations is
+file. These builds and runs are placed in ``$(BUILD)/coverage``. When
+``make test`` runs in the same command, as in CI, the top-level tests run
+only on these builds and ``make test`` takes their verdicts from there. Every 32-lane test of both configurations is
 run (``COV_SMALL_TESTS``), and the 384-lane tests named in
 ``COV_LARGE_TESTS`` on the shipped default build. The 384-lane tests left
 out are named in the summary.

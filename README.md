@@ -300,17 +300,15 @@ RTL core at the layout's lane count.
 | Layout to the end, routed | not finished: detailed routing was ended by signal 9 twice, after about a minute at a 10 GB address-space cap and after 43 minutes without a cap at a peak of 11.8 GB (10 percent of the first iteration done, no violations), both while other builds shared the machine; the best figure is the global route above | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level core test on the synthesized 13-lane netlist in Icarus, from X | `start_ready`, `bank_release` and `res_valid` known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model (hard decisions, 1 to 8 iterations, flags), 12,312 cycles in about 30 minutes | every control output known after reset, the block decodes as the model does | `make pnr-gate-synth` |
 | The same nine blocks on the 13-lane RTL core | 9 of 9 match the model | as above | `make pnr-rtl` |
-| Line and branch coverage of the RTL by the 57 top-level tests of the 32-lane default and bare builds, one point per source position | met: total 97.0 percent of lines (1,174 of 1,210) and 95.4 percent of branches (1,698 of 1,780); by unit, lines 94.7 (enc) to 100 (dma) percent and branches 91.2 (harq) to 98.4 (dma) percent | 90 percent per unit and in total | `make run-<test> COVERAGE=1 BUILD=build/coverage JOBS=2` for each test, then the merge and `dv/coverage/report.py` of `make coverage` (see the known issues) |
-| Cover points reached by the same 57 tests, every generate loop written out | not met: 134 of 142, the eight misses need a job of several blocks, which only the 384-lane tests post (see the known issues); `c_reset_in_coded_write` and `c_kill_coded_write` reached by `tb_cover_coded_reset` and `tb_cover_coded_kill` | every cover point | the same runs and report |
+| Line and branch coverage of the RTL by all 76 top-level tests (32-lane default and bare builds, 384-lane default build), one point per source position | met: total 97.4 percent of lines (1,182 of 1,213) and 97.6 percent of branches (1,741 of 1,784); by unit, lines 96.1 (harq) to 100 (dma) percent and branches 96.1 (harq) to 99.2 (dma) percent | 90 percent per unit and in total | `make coverage` (in `.ci/run`) |
+| Cover points reached by the same tests, every generate loop written out | met: 142 of 142, none listed as known missed | every cover point | `make coverage` (in `.ci/run`) |
 | Synthesis, one core at 384 lanes, from the RTL before the issue, scoreboard and bank-write changes of the known issues, slow corner, data pins | 597,694 cells, 488 macros, 167,143 um2; worst slack -1,488 ps, TNS -1,447,782 ps over the 100,000 worst endpoints; 1 h 48 min, 5.5 GB peak | no negative slack at 450 MHz | `make synth-core SYN_CORE_LANES=384` |
-| Full default build, both 384-lane cores and the rest linked into `uln_top` in OpenSTA with no black box, slow corner, before placement; the core netlist of the row above and the top without cores of the row below | 2,181,158 cells, 491,121 um2 (each core 597,694 cells and 488 macros); worst slack -1,488.3 ps, TNS -2,147,215 ps over the 100,000 worst endpoints, every failing endpoint inside a core; `rst_n` to `s_axil_bvalid` -189 ps on the unbuffered reset net; 13 minutes and 8.1 GB for the link | no negative slack at 450 MHz | `make synth` (its link step, run on the two netlists) |
-| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), M01 to M41 | 38 rows: 36 killed, M23 and M39 equivalent (proved by eqy) and waived | every row killed, at most two waived | `make mutants` |
-| Mutants M42 to M53 and M32 again, after the runner stopped counting a crash as a kill | 13 rows, all killed by a FAIL line, watchdog or assertion | every row killed | `scripts/mutants.py run --only`, the runner of `make mutants` |
+| Full default build, both 384-lane cores and the rest linked into `uln_top` in OpenSTA with no black box, slow corner, before placement; the core netlist of the row above and a top without cores from the RTL before the size changes of the data master and input path (985,772 cells, worst slack +18.1 ps) | 2,181,158 cells, 491,121 um2 (each core 597,694 cells and 488 macros); worst slack -1,488.3 ps, TNS -2,147,215 ps over the 100,000 worst endpoints, every failing endpoint inside a core; `rst_n` to `s_axil_bvalid` -189 ps on the unbuffered reset net; 13 minutes and 8.1 GB for the link | no negative slack at 450 MHz | `make synth` (its link step, run on the two netlists) |
+| Top without its cores (both cores black boxes), current RTL, slow corner, before placement | 942,509 cells, 160,616 um2: input path 239,399, data master 209,609 (95 macros), encoder 167,649, HARQ combiner 115,280, segmentation and concatenation 84,301, HARQ master 64,583, front end 51,213, glue 10,473; worst slack +125.1 ps (`rst_n` to `s_axil_bvalid` and `s_axil_rvalid` on the unbuffered reset net), data paths +787.4 ps (encoder) and better, the data master +792.8 ps with its one-stage rotator; 1 h 13 min at low priority beside a CI run, 3.7 GB peak | no negative slack at 450 MHz | `make synth-top-rest` |
+| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`), the whole table of 49 rows | 47 killed by a FAIL line, watchdog or assertion; M23 and M39 equivalent (stored eqy proofs, hashes matched) and waived | every row killed, at most two waived | `make mutants` (in `.ci/run`) |
 | SymbiYosys proofs, including no HARQ process combined by two jobs at once | all pass (engines, depths and times in `doc/formal.rst`) | every proof passes | `make formal` |
-| Lint, elab and test one test at a time on a clean clone with an empty HOME | 80 passed, 0 failed, 1 known failing listed; 29 minutes on 8 processors | half an hour aimed at | `make -j1 lint elab test` |
-| `.ci/run` on a clean clone with an empty HOME, all seven targets side by side with coverage | not timed to its end: on 8 processors at a load average of 13 to 28 from other builds and synthesis runs, the instrumented 384-lane build started 51 s in, was verilated in 5 minutes and compiled in 31, and was ready 37 minutes in; see the known issues | half an hour aimed at | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME and no standard input: lint, elab, test, formal, mutants and coverage side by side | passed in 2,183 s (36 minutes) on 8 processors, with a low-priority synthesis beside it for its first 20 minutes: lint and elab clean, 96 tests passed and none failed, 22 proof tasks of 17 proofs passed, 47 mutant rows killed and 2 waived, coverage met | 45 minutes on 8 processors; half an hour aimed at | `.ci/run` |
 | 32-lane default testbench build, `JOBS=2`, on the same loaded machine | plain: 23 minutes, 984 s of processor time, 1.0 GB peak per process, 24.1 MB of C++ (5.9 MB run-once code); instrumented before the changes of `make coverage` below: 35.6 MB of C++ (15.6 MB run-once code), its two run-once units at `-O2` unfinished after 75 minutes at 9.0 and 6.9 minutes of processor time each, so no total | none | `make build/tb_full_lanes32/Vuln_tb_top JOBS=2` with and without `COVERAGE=1` |
-| `make mutants` | 22 minutes with stored eqy proofs on a shared 8-processor machine; the two proofs add about 40 minutes without a matching record in `dv/mutants/proofs.tsv` | half an hour aimed at for all of CI | `make mutants` |
 | eqy proofs of M23 and M39 (`scripts/mutants.py equiv`) | both proved: M23 in 1,746 s on four jobs on the narrowed scaler, M39 in 4,326 s on six, at a load average near 30; their records carry the hash of the unchanged hierarchy files | every waived row proved | `scripts/mutants.py equiv M23 M39` |
 
 The model's error-rate figures assume the offsets tuned by `make model-tune`
@@ -358,9 +356,8 @@ or a weakness, with its reason.
   None of this has been synthesized at 384 lanes. A 384-lane core run of
   the RTL with the bank-write, drain and scoreboard changes (before the
   candidate reads) was stopped after 2 hours 6 minutes, still in Yosys's
-  coarse passes at a load average of 25 to 30, and the run of the top
-  without cores beside it ended with it, to leave the machine to a
-  clean-clone CI run. Still fed through logic
+  coarse passes at a load average of 25 to 30, to leave the machine to a
+  clean-clone CI run, so the link of `make synth` was not run again. Still fed through logic
   are the APP and sign write enable (the update valid gated by the stop,
   about 72 macros at 384 lanes) and the channel bank read address and
   enable, which come from the issue decision through the next candidate into
@@ -383,8 +380,9 @@ or a weakness, with its reason.
   input delay of 200 ps, which holds only if the SoC drives it straight from
   its reset synchronizer flop as the reset section of the interface
   specification requires. Before placement the reset-to-output path showed
-  -475 to -656 ps with the 889 ps data-input budget, and +18.1 ps with the
-  200 ps delay on the unbuffered net (`make synth-top-rest`).
+  -475 to -656 ps with the 889 ps data-input budget, and +125.1 ps with the
+  200 ps delay on the unbuffered net (`make synth-top-rest` on the current
+  RTL).
 - `make pnr` has not run to its end after two attempts. The 13-lane core
   was synthesized, placed and its clock tree built in 55 minutes (peak
   memory 1.0 GB), and global routing took 51 minutes. Detailed routing was
@@ -432,11 +430,9 @@ or a weakness, with its reason.
   at. Per-unit Yosys counts put half of the input path in its scaler
   multipliers and a third of the data master in its eight byte rotators;
   the changes so far cut the four largest units by about 6 percent of their
-  generic gates (`doc/architecture.rst`), and `make synth-top-rest` has not
-  been rerun on them. Combining 64 lanes per beat in the HARQ pass and
+  generic gates (`doc/architecture.rst`), and `make synth-top-rest` gives
+  942,509 cells on them against 985,772 before. Combining 64 lanes per beat in the HARQ pass and
   realigning read data once on the shared R channel are not done.
-- The data master's byte rotator is now one stage of six mux levels, which
-  has not been timed at 450 MHz.
 - The HARQ pass reads and writes the 64-byte word at a column boundary twice
   when a column starts inside a beat. It costs nothing at Zc 384 but adds
   bus beats at other lifting sizes.
@@ -459,37 +455,29 @@ or a weakness, with its reason.
   that released the process inside the window would pass, and would differ
   from the specification only when the holder is killed there, which no test
   does.
-- `make coverage` has not completed in one run. The coverage figures above
-  come from its steps run by hand: every 32-lane test as `make run-<test>
-  COVERAGE=1 BUILD=build/coverage JOBS=2` on the instrumented default and
-  bare builds, the merge, and `dv/coverage/report.py` called as the recipe
-  calls it. The 32-lane instrumented default build took 56 minutes with two
-  compile jobs at a load average of 25 to 33 and the bare build 31
-  minutes. The 55 default-build tests then ran in 6 minutes, three at a
-  time, and the bare build's two in seconds. The 384-lane tests were not
-  run on this RTL. The runs predate the read-pipeline change of
-  `uln_layer_sched` and the channel memory checker change, so the core
-  figures are of the scheduler before it.
-- Eight cover points are missed by the 32-lane tests, because a job at 32
-  lanes has one block: `c_multi_block`, `c_encode_multi_block`,
-  `c_block_crc`, `c_later_block`, `c_cores_out_of_order`, `c_kill_token`,
-  `c_kill_emit` and `c_kill_start`. `doc/testplan.rst` names the 384-lane
-  test that reaches each from its stimulus. None of these was checked on
-  this RTL, and no test plan entry claimed `c_kill_emit` or `c_kill_start`
-  before, so either may still be missed when the 384-lane tests run.
-- The cover point `c_kill_coded_write` could never count until now. Its
+- Without a stored proof, the eqy proofs of the two waived mutant rows take
+  long: M23 took 1,746 s on four jobs and M39 4,326 s on six, both at a load
+  average near 30. A change to a file of either row's hierarchy reruns them
+  in CI.
+- `.ci/run` has been timed on 8 processors only. Two processors would
+  likely exceed the 120-minute limit, because the instrumented 384-lane
+  build alone took 31 minutes of compiling in four units on a loaded
+  machine.
+- The cover point `c_kill_coded_write` could never count before the latest
+  cover changes. Its
   bind named output states of the encode path that the shared group writer
   had replaced, and the testbench build passes `-Wno-fatal`, so Verilator
   made them undriven implicit nets with only an `IMPLICIT` warning in
   `build.log`. The point now follows the request and data handshakes of
   `coded_wr`. No check makes such a warning fail the build.
+- Until the summary fix in `formal/formal.mk`, `make formal` failed after
+  every proof had passed, because it read the blanks between the names of
+  proofs without tasks as a name. CI failed on it. The proofs themselves
+  were not affected.
 - `dv/coverage/report.py` stopped on points in Verilator's own
   `verilated_std.sv` and in `formal/uln_formal_rr_accum_chk.sv`, which are
   neither RTL nor excluded, so `make coverage` could not write its report
   on the current testbench. Both are now excluded with their reasons.
-- `tb_cover_coded_kill` and `tb_cover_coded_reset` have run and passed on
-  the instrumented 32-lane build only. They are registered in `make test`
-  but have not yet run on its uninstrumented build.
 - The new cover modules warn in the testbench build (`BLKSEQ` for the
   per-process table of `uln_job_cover`, `PROCASSINIT` for the start values
   of the completion-record point in `uln_tb_cover`). They were measured as
@@ -512,14 +500,6 @@ or a weakness, with its reason.
   because the order they need is not visible at the ports. Every such name
   is in `dv/tb/uln_tb_probe.svh`, so a rename breaks the build there and is
   fixed in that one file.
-- `make mutants` has not been run on the whole table of 50 rows. M01 to M41
-  were last run before a failed test without a verdict stopped counting as
-  a kill, and M32 and M42 to M53 were run on their own with
-  `scripts/mutants.py run --only`. The 22 minutes given for `make mutants`
-  are from before the twelve new rows, seven of which have 384-lane builds.
-  Without a stored proof, the eqy proofs of the two waived rows take long:
-  M23 took 1,746 s on four jobs and M39 4,326 s on six, both at a load
-  average near 30.
 - The combine port of the channel memory is driven by `chan_mem_unit`, but
   the mutant table names `datapath_chan` for `uln_chan_mem.sv`, and that
   test leaves the combine port idle. A row on a combine-port line would be
@@ -545,20 +525,10 @@ or a weakness, with its reason.
 - `make elab` reads the 32-lane build in CI. The 384-lane build took about
   15 minutes before the encoder and the combiner were added and is run by
   hand.
-- `.ci/run` with coverage has not been timed to its end, so it is not shown
-  to meet the half hour that CI aims at. In the one run so far, on a
-  machine loaded to 13 to 28 by other builds, the instrumented 384-lane
-  build (36.7 MB of C++, 14.0 MB of it run-once code) took 5 minutes to
-  verilate and 31 minutes to compile in four units. A clean-clone run of the earlier
-  `.ci/run` without coverage started its plain 384-lane build last, 35
-  minutes in, compiled it one unit at a time under make's job server, and
-  was stopped after about 69 minutes with that build unfinished. No 384-lane
-  instrumented build has been timed alone, and 2 processors would likely
-  exceed the 120-minute limit.
 - The 384-lane instrumented build still counts lines and branches of the
   lane-replicated modules, which the 32-lane builds count at the same source
-  positions. Leaving them out needs 384-lane coverage data showing that the
-  32-lane tests reach every such point, which has not been produced.
+  positions. Leaving them out needs a check on the coverage data that the
+  32-lane tests reach every such point, which has not been made.
   The plain 384-lane build gives 22.5 MB of C++ against 24.1 MB at 32
   lanes, which fits Verilator unrolling loops of at most 64 passes only, and
   the counters add mostly run-once code, now compiled without optimization.
