@@ -105,14 +105,17 @@ proc report_cells {out area_proc title} {
   }
 }
 
+proc macro_input_pins {} {
+  return [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] \
+    -filter "direction == input"]
+}
+
 # reset paths
 # rst_n has no buffer tree before placement, so its paths to registers and macros are listed and
 # then left out of every setup section. Its paths to output ports stay in, timed with the input
 # delay the SDC gives rst_n.
 proc report_reset_paths {out} {
-  set macro_inputs [get_pins -quiet -of_objects [get_cells -quiet -hierarchical \
-    -filter "ref_name =~ fake*"] -filter "direction == input"]
-  set reset_sinks [concat [all_registers -data_pins] $macro_inputs]
+  set reset_sinks [concat [all_registers -data_pins] [macro_input_pins]]
   puts $out "\n== reset paths to registers before placement (rst_n unbuffered, left out below)"
   foreach path_end [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
     -corner WC] {
@@ -234,10 +237,8 @@ proc report_setup {out title} {
 
 # worst slack into the control pins of each RAM, the macros of one wrapper taken together
 proc report_macro_controls {out title} {
-  set pins [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] \
-    -filter "direction == input"]
   set controls {}
-  foreach pin $pins {
+  foreach pin [macro_input_pins] {
     if {[regexp {/(ren_in|raddr_in|wen_in|waddr_in|ce_in|we_in|addr_in)(\[[0-9]+\])?$} \
       [get_full_name $pin]]} {
       lappend controls $pin
