@@ -67,8 +67,9 @@ TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 # one sby task, whose verdict line goes to its .result file. The limit is processor time of each
 # solver process, so that a loaded machine does not fail a proof. A stalled one is stopped after
 # four times as much wall-clock time, but never before FORMAL_WALL_MIN, because under a CI load of
-# about 30 on 8 processors a solver gets a quarter of one and 480 s stopped two-minute tasks. A failed pdr run leaves only an aiger witness, so the trace is replayed
-# with the yosys simulator, which is much faster here than the smt replay.
+# about 30 on 8 processors a solver gets a quarter of one and 480 s stopped two-minute tasks. A
+# failed pdr run leaves only an aiger witness, so the trace is replayed with the yosys simulator,
+# which is much faster here than the smt replay.
 define formal_task
 .PHONY: formal-task_$(1)_$(2)
 formal-task_$(1)_$(2):
