@@ -437,8 +437,7 @@ module uln_layer_sched
   function automatic int unsigned layer_of_edge(input bit second_graph, input int unsigned edge_id);
     layer_of_edge = 0;
     for (int layer = 0; layer < int'(second_graph ? BG2_LAYERS : BG1_LAYERS); layer++) begin
-      if ((second_graph ? int'(BG2_EDGE_BASE[layer]) : int'(BG1_EDGE_BASE[layer])) <= int'(edge_id))
-      begin
+      if (int'(rom_edge_base(second_graph, LAYER_W'(layer))) <= int'(edge_id)) begin
         layer_of_edge = layer;
       end
     end
