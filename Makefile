@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 # common verilator options for simulation builds
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique \
 	-j $(JOBS) -Irtl -Iinclude --Mdir
 
 TESTS :=

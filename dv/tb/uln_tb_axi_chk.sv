@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_tb_axi_chk
   import uln_pkg::*;
 #(
@@ -224,3 +226,5 @@ module uln_tb_axi_chk
   cover property (@(posedge clk) disable iff (!rst_n) writes_open >= 4);
 
 endmodule
+
+`default_nettype wire

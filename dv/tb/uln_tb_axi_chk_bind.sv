@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_top uln_axi_chk u_axi_data_port_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -73,3 +75,5 @@ bind uln_top uln_axi_chk u_axi_harq_port_chk (
     .rvalid(m_axi_harq_rvalid),
     .rready(m_axi_harq_rready)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 interface uln_tb_axi_if;
   import uln_pkg::*;
 
@@ -80,3 +82,5 @@ interface uln_tb_axi_if;
       input rready
   );
 endinterface
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_tb_axi_mem
   import uln_pkg::*;
   import uln_tb_pkg::*;
@@ -244,3 +246,5 @@ module uln_tb_axi_mem
   always @(negedge clk) mem.cycle = mem.cycle + 1;
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_tb_axil_chk
   import uln_pkg::*;
 (
@@ -103,3 +105,5 @@ module uln_tb_axil_chk
   cover property (@(posedge clk) disable iff (!rst_n) awvalid && arvalid && awaddr == araddr);
 
 endmodule
+
+`default_nettype wire

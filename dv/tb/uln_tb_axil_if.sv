@@ -1,3 +1,5 @@
+`default_nettype none
+
 interface uln_tb_axil_if (
     input logic clk
 );
@@ -26,3 +28,5 @@ interface uln_tb_axil_if (
   logic [1:0] rresp;
   logic irq;
 endinterface
+
+`default_nettype wire

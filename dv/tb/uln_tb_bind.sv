@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_top uln_tb_axil_chk u_tb_axil_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -106,3 +108,5 @@ bind uln_top uln_tb_axi_chk #(
     .rvalid(m_axi_harq_rvalid),
     .rready(m_axi_harq_rready)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_tb_cover #(
     parameter int unsigned ID_W = 4,
     parameter logic [15:0] READ_IDS = 16'h000F,
@@ -229,3 +231,5 @@ module uln_tb_cover #(
   end
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_top uln_tb_cover #(
     .READ_IDS (16'h000F),
     .WRITE_IDS(16'h00F0),
@@ -55,3 +57,5 @@ bind uln_top uln_tb_cover #(
     .bvalid(m_axi_harq_bvalid),
     .bready(m_axi_harq_bready)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 package uln_tb_pkg;
   import uln_pkg::*;
 
@@ -113,3 +115,5 @@ package uln_tb_pkg;
   `include "uln_tb_env.svh"
   `include "uln_tb_tests.svh"
 endpackage
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_tb_top
   import uln_pkg::*;
   import uln_tb_pkg::*;
@@ -163,3 +165,5 @@ module uln_tb_top
   end
 
 endmodule
+
+`default_nettype wire

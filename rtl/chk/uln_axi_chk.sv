@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_axi_chk #(
     parameter int unsigned ID_W = 4,
     parameter int unsigned ADDR_W = 48,
@@ -232,3 +234,5 @@ module uln_axi_chk #(
       r_fire |-> rlast == (r_beat[rid] == ar_ring[rid][ar_head[rid]]));
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 bind uln_dec_core uln_core_chk #(
     .LANES(LANES)
 ) u_core_chk (
@@ -44,3 +45,4 @@ bind uln_dec_core uln_core_chk #(
     .chan_rd_en(chan_rd_en),
     .chan_released(released && state != ST_IDLE)
 );
+`default_nettype wire

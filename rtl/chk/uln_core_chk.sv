@@ -1,3 +1,4 @@
+`default_nettype none
 module uln_core_chk
   import uln_pkg::*;
   import uln_core_pkg::*;
@@ -195,3 +196,4 @@ module uln_core_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> upd_valid);
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module uln_core_cover
   import uln_pkg::*;
 (
@@ -36,3 +37,4 @@ module uln_core_cover
   cover property (@(posedge clk) disable iff (!rst_n) kill_unload);
 
 endmodule
+`default_nettype wire

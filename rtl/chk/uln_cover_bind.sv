@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_job_fe uln_fe_cover u_fe_cover (
     .clk(clk),
     .rst_n(rst_n),
@@ -152,3 +154,5 @@ bind uln_top uln_job_cover #(
     .harq_write_fire(harq_wr[0].req_valid && harq_wr[0].req_ready),
     .harq_write_slot(harq_wr[0].req_slot)
 );
+
+`default_nettype wire

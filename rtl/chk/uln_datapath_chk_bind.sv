@@ -1,3 +1,4 @@
+`default_nettype none
 bind uln_qc_shifter uln_datapath_chk_shifter #(
     .LANES (LANES),
     .WIDTH (WIDTH),
@@ -100,3 +101,4 @@ bind uln_chan_mem uln_datapath_chk_chan #(
     .rd_hi(rd_hi),
     .rd_data(rd_data)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module uln_datapath_chk_chan
   import uln_pkg::*;
 #(
@@ -176,3 +177,4 @@ module uln_datapath_chk_chan
       rd_valid_pipe[CHAN_LATENCY-1] |-> &rd_lane_ok);
 
 endmodule
+`default_nettype wire

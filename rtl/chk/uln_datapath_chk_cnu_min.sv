@@ -1,3 +1,4 @@
+`default_nettype none
 module uln_datapath_chk_cnu_min
   import uln_pkg::*;
 #(
@@ -201,3 +202,4 @@ module uln_datapath_chk_cnu_min
       res_valid |-> res_parity == res_parity_pipe[RES_LATENCY-1]);
 
 endmodule
+`default_nettype wire

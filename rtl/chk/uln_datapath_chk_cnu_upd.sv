@@ -1,3 +1,4 @@
+`default_nettype none
 module uln_datapath_chk_cnu_upd
   import uln_pkg::*;
 #(
@@ -98,3 +99,4 @@ module uln_datapath_chk_cnu_upd
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_hd == app_sign);
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 module uln_datapath_chk_shifter
   import uln_pkg::*;
 #(
@@ -84,3 +85,4 @@ module uln_datapath_chk_shifter
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> upper_clear);
 
 endmodule
+`default_nettype wire

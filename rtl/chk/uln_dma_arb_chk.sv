@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_dma_arb_chk #(
     parameter int unsigned NUM = 4
 ) (
@@ -37,3 +39,5 @@ module uln_dma_arb_chk #(
   end
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_dma_master uln_dma_chk #(
     .NUM_RD(NUM_RD),
     .NUM_WR(NUM_WR),
@@ -134,3 +136,5 @@ bind uln_dma_client_arb uln_dma_arb_chk #(
     .enable(enable),
     .grant(grant)
 );
+
+`default_nettype wire

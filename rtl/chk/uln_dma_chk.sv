@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_dma_chk
   import uln_pkg::*;
 #(
@@ -295,3 +297,5 @@ module uln_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) slot_busy == expect_busy);
 
 endmodule
+
+`default_nettype wire

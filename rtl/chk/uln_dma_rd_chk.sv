@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_dma_rd_chk #(
     parameter int unsigned BUF_BEATS   = 128,
     parameter int unsigned OUT_DEPTH   = 6,
@@ -56,3 +58,5 @@ module uln_dma_rd_chk #(
       int'(reserved) <= OUT_DEPTH && out_count <= reserved);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_dma_wr_chk #(
     parameter int unsigned BUF_BEATS   = 128,
     parameter int unsigned BUF_COUNT_W = 8
@@ -42,3 +44,5 @@ module uln_dma_wr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dat_ready |-> layout_valid);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_done_arb uln_done_arb_chk u_done_arb_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -14,3 +16,5 @@ bind uln_done_arb uln_done_arb_chk u_done_arb_chk (
     .done_slot(done.slot),
     .done_result(done.result)
 );
+
+`default_nettype wire

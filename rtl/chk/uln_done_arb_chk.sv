@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_done_arb_chk
   import uln_pkg::*;
 (
@@ -54,3 +56,5 @@ module uln_done_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) done_valid == (dec_valid || enc_valid));
 
 endmodule
+
+`default_nettype wire

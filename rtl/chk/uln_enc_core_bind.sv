@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_enc_core uln_enc_core_chk #(
     .LANES(LANES)
 ) u_enc_core_chk (
@@ -28,3 +30,5 @@ bind uln_enc_core uln_enc_core_chk #(
     .wr_col(rot_tag.dest),
     .block_done(block_done)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_enc_core_chk
   import uln_pkg::*;
   import uln_enc_pkg::*;
@@ -155,3 +157,5 @@ module uln_enc_core_chk
   cover property (@(posedge clk) disable iff (!rst_n) step_rd_en && cw_rd_en);
 
 endmodule
+
+`default_nettype wire

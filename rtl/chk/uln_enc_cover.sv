@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_enc_cover (
     input logic clk,
     input logic rst_n,
@@ -17,3 +19,5 @@ module uln_enc_cover (
   cover property (@(posedge clk) disable iff (!rst_n) kill_read);
 
 endmodule
+
+`default_nettype wire

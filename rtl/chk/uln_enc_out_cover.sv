@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_enc_out_cover
   import uln_pkg::*;
 (
@@ -35,3 +37,5 @@ module uln_enc_out_cover
       (req_valid && kill[req_slot]) || (data_open && kill[open_slot]));
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_enc_path uln_enc_stage_chk u_enc_stage_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -11,3 +13,5 @@ bind uln_enc_path uln_enc_stage_chk u_enc_stage_chk (
     .group_ready(group_ready),
     .group_len(group_len)
 );
+
+`default_nettype wire

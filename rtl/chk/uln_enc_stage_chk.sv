@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_enc_stage_chk
   import uln_pkg::*;
   import uln_rm_pkg::*;
@@ -35,3 +37,5 @@ module uln_enc_stage_chk
   ));
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_encpath_chk
   import uln_pkg::*;
 #(
@@ -212,3 +214,5 @@ module uln_encpath_chk
       !rst_n |=> !rd_req_valid && !wr_req_valid && !wr_dat_valid && !done_valid);
 
 endmodule
+
+`default_nettype wire

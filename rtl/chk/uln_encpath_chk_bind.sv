@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_enc_path uln_encpath_chk #(
     .LANES(LANES)
 ) u_encpath_chk (
@@ -60,3 +62,5 @@ bind uln_enc_path uln_encpath_chk #(
     .window_pos(10'(u_segment.pos)),
     .pack_fill(9'(u_pack.fill))
 );
+
+`default_nettype wire

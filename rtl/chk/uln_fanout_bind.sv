@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_top uln_fanout_chk #(
     .LANES(LANES),
     .NUM_CORES(NUM_CORES)
@@ -11,3 +13,5 @@ bind uln_top uln_fanout_chk #(
     .comb_core(load[LOAD_COMB].core),
     .comb_part(load_rd_part[LOAD_COMB])
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_fanout_chk
   import uln_pkg::*;
 #(
@@ -42,3 +44,5 @@ module uln_fanout_chk
   assert property (@(posedge clk) disable iff (!rst_n) (comb_returned & ~comb_addressed) == '0);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_job_fe uln_fe_chk #(
     .JOB_SLOTS(JOB_SLOTS)
 ) u_fe_chk (
@@ -73,3 +75,5 @@ bind uln_job_fe uln_fe_chk #(
     .harq_entry_pid(harq_entry_pid),
     .harq_full_event(u_harq_lock.full_event)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_fe_chk
   import uln_pkg::*;
 #(
@@ -382,3 +384,5 @@ module uln_fe_chk
   end
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_fe_cover
   import uln_pkg::*;
 (
@@ -214,3 +216,5 @@ module uln_fe_cover
   cover property (@(posedge clk) disable iff (!rst_n) ctrl_quiesce && slot_busy != '0);
 
 endmodule
+
+`default_nettype wire

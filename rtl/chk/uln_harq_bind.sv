@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_harq_combine uln_harq_chk #(
     .LANES(LANES)
 ) u_harq_chk (
@@ -47,3 +49,5 @@ bind uln_harq_combine uln_harq_chk #(
     .combine_sum(u_pass.combine_sum),
     .kill(kill)
 );
+
+`default_nettype wire

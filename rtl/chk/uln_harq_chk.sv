@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_harq_chk
   import uln_pkg::*;
   import uln_harq_pkg::*;
@@ -246,3 +248,5 @@ module uln_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> $stable(bank_core));
 
 endmodule
+
+`default_nettype wire

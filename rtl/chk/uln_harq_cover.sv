@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_harq_cover
   import uln_pkg::*;
 #(
@@ -54,3 +56,5 @@ module uln_harq_cover
   cover property (@(posedge clk) disable iff (!rst_n) kill_writeback);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_job_cover
   import uln_pkg::*;
 #(
@@ -80,3 +82,5 @@ module uln_job_cover
       (abort_kill & running & harq_job & ~harq_written) != '0);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_llr_scale uln_llr_scale_chk u_scale_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -12,3 +14,5 @@ bind uln_llr_scale uln_llr_scale_chk u_scale_chk (
     .out_valid(out_valid),
     .out_llr(out_beat.llr)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_llr_scale_chk
   import uln_pkg::*;
   import uln_rr_pkg::*;
@@ -74,3 +76,5 @@ module uln_llr_scale_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !llr_wrap);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_queue_arb uln_queue_arb_chk u_queue_arb_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -6,3 +8,5 @@ bind uln_queue_arb uln_queue_arb_chk u_queue_arb_chk (
     .grant_queue(grant_queue),
     .grant_take(grant_take)
 );
+
+`default_nettype wire

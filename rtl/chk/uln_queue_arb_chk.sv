@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_queue_arb_chk
   import uln_pkg::*;
 (
@@ -23,3 +25,5 @@ module uln_queue_arb_chk
   ));
 
 endmodule
+
+`default_nettype wire

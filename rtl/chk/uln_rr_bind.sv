@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_input_path uln_rr_chk #(
     .LANES(LANES)
 ) u_rr_chk (
@@ -78,3 +80,5 @@ bind uln_input_path uln_rr_chk #(
     .accum_write_valid(u_accum.write_valid),
     .accum_write_col(u_accum.write_col)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_rr_chk
   import uln_pkg::*;
   import uln_rr_pkg::*;
@@ -306,3 +308,5 @@ module uln_rr_chk
   cover property (@(posedge clk) disable iff (!rst_n) select_emit && select_finish && select_break);
 
 endmodule
+
+`default_nettype wire

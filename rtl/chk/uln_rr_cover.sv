@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_rr_cover
   import uln_pkg::*;
 (
@@ -46,3 +48,5 @@ module uln_rr_cover
   cover property (@(posedge clk) disable iff (!rst_n) active && kill[slot]);
 
 endmodule
+
+`default_nettype wire

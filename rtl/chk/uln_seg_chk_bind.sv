@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind uln_seg_calc uln_seg_chk_calc #(
     .LANES(LANES)
 ) u_seg_chk (
@@ -126,3 +128,5 @@ bind uln_cb_concat uln_seg_chk_concat #(
     .rep_issued(u_writer.rep_issued),
     .rep_done(u_writer.rep_done)
 );
+
+`default_nettype wire

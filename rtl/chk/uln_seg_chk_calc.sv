@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_seg_chk_calc
   import uln_pkg::*;
 #(
@@ -133,3 +135,5 @@ module uln_seg_chk_calc
       blk_params.zc == (ZC_W'(blk_params.zc_a) << blk_params.zc_j));
 
 endmodule
+
+`default_nettype wire

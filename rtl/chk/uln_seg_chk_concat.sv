@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_seg_chk_concat
   import uln_pkg::*;
 #(
@@ -209,3 +211,5 @@ module uln_seg_chk_concat
   assert property (@(posedge clk) disable iff (!rst_n) res_done |-> holding[res_core]);
 
 endmodule
+
+`default_nettype wire

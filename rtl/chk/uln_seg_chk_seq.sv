@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_seg_chk_seq
   import uln_pkg::*;
 #(
@@ -188,3 +190,5 @@ module uln_seg_chk_seq
       item_valid && !item_end && item_status.dropped |-> kill[item_slot]);
 
 endmodule
+
+`default_nettype wire

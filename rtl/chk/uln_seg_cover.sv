@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_seg_cover
   import uln_pkg::*;
 (
@@ -132,3 +134,5 @@ module uln_seg_cover
   cover property (@(posedge clk) disable iff (!rst_n) kill_emit);
 
 endmodule
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module uln_seq_cover
   import uln_pkg::*;
 (
@@ -25,3 +27,5 @@ module uln_seq_cover
   cover property (@(posedge clk) disable iff (!rst_n) kill_item);
 
 endmodule
+
+`default_nettype wire
