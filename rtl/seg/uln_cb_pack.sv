@@ -32,6 +32,7 @@ module uln_cb_pack
 );
 
   localparam int unsigned SLICE_BYTES = SLICE_W / 8;
+  localparam int unsigned SLICE_SHIFT = $clog2(SLICE_BYTES);
   localparam int unsigned CHUNKS_PER_BEAT = AXI_DATA_W / SLICE_W;
   localparam int unsigned SLICES = (LANES + SLICE_W - 1) / SLICE_W;
   localparam int unsigned BITS_W = $clog2(SLICE_W + 1);
@@ -40,6 +41,11 @@ module uln_cb_pack
   localparam int unsigned PAYLOAD_W = PAYLOAD_BYTES_W + 1;
   localparam logic signed [PAYLOAD_W-1:0] CHUNK_SIGNED = PAYLOAD_W'(SLICE_BYTES);
   localparam logic signed [PAYLOAD_W-1:0] GROUP_SIGNED = PAYLOAD_W'(GROUP_BYTES);
+
+  // the chunk index of a beat is taken from the upper bits of its byte count
+  if (SLICE_W != 8 * (1 << SLICE_SHIFT) || SLICE_SHIFT >= BEAT_COUNT_W) begin : g_slice_check
+    $error("SLICE_W must be 8 times a power of two below %0d bytes", 1 << BEAT_COUNT_W);
+  end
 
   // stage D, slice out of the returned column
   logic d_valid;
@@ -301,6 +307,7 @@ module uln_cb_pack
   end
 
   logic [BEAT_COUNT_W-1:0] beat_bytes;
+  logic [BEAT_COUNT_W-SLICE_SHIFT-1:0] beat_chunk;
   logic [1:0] beat_in_group;
   logic payload_done;
   logic [PAYLOAD_BYTES_W-1:0] group_offset;
@@ -327,6 +334,7 @@ module uln_cb_pack
   assign beat_flush = p_valid && p_flush && (beat_level != '0);
   assign chunk_ends_payload = p_chunk_valid && (p_left <= CHUNK_SIGNED);
   assign group_start = p_chunk_valid && (beat_bytes == '0) && (beat_in_group == '0);
+  assign beat_chunk = beat_bytes[BEAT_COUNT_W-1:SLICE_SHIFT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,7 +372,7 @@ module uln_cb_pack
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < int'(CHUNKS_PER_BEAT); c++) begin
-      if (p_chunk_valid && int'(beat_bytes) / int'(SLICE_BYTES) == c) begin
+      if (p_chunk_valid && int'(beat_chunk) == c) begin
         beat_data[c*SLICE_W+:SLICE_W] <= chunk_lanes;
       end
     end
