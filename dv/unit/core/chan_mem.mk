@@ -2,8 +2,9 @@
 
 CHAN_MEM_BUILD := $(BUILD)/chan_mem
 CHAN_MEM_LISTS := rtl/uln.f rtl/core/datapath.f rtl/chk/datapath_chk.f
-CHAN_MEM_SOURCES := $(CHAN_MEM_LISTS) $(shell cat $(CHAN_MEM_LISTS) 2>/dev/null) \
-  dv/unit/core/chan_mem_bench.sv dv/unit/core/tb_chan_mem.sv
+CHAN_MEM_BENCH := dv/unit/core/chan_mem_ref_pkg.sv dv/unit/core/chan_mem_bench.sv \
+  dv/unit/core/tb_chan_mem.sv
+CHAN_MEM_SOURCES := $(CHAN_MEM_LISTS) $(shell cat $(CHAN_MEM_LISTS) 2>/dev/null) $(CHAN_MEM_BENCH)
 
 # clash and the assertion of the bound checker that must stop it
 CHAN_MEM_CLASHES := fill_comb_read:a_fill_comb_clash fill_comb_write:a_fill_comb_clash \
@@ -21,7 +22,7 @@ TESTS += chan_mem_unit chan_mem_clash chan_mem_clash_comb
 $(CHAN_MEM_BUILD)/Vtb_chan_mem: $(CHAN_MEM_SOURCES)
 	@mkdir -p $(CHAN_MEM_BUILD)
 	$(VERILATOR) $(VFLAGS) $(CHAN_MEM_BUILD) $(DATAPATH_VFLAGS) $(addprefix -f ,$(CHAN_MEM_LISTS)) \
-	  dv/unit/core/chan_mem_bench.sv dv/unit/core/tb_chan_mem.sv --top-module tb_chan_mem \
+	  $(CHAN_MEM_BENCH) --top-module tb_chan_mem \
 	  > $(CHAN_MEM_BUILD).build.log 2>&1 || { tail -n 30 $(CHAN_MEM_BUILD).build.log; exit 1; }
 
 build-chan_mem_unit build-chan_mem_clash build-chan_mem_clash_comb: $(CHAN_MEM_BUILD)/Vtb_chan_mem

@@ -1,5 +1,8 @@
+`default_nettype none
+
 module chan_mem_bench
   import uln_pkg::*;
+  import chan_mem_ref_pkg::*;
 #(
     parameter int unsigned LANES = 32,
     parameter int unsigned SEED = 3,
@@ -13,36 +16,16 @@ module chan_mem_bench
     output int unsigned errors
 );
 
-  // the reference updates its state with blocking assignments at the clock edge, and its int
-  // helpers carry narrow values
+  // the checking process counts with blocking assignments at the clock edge, and the int helpers
+  // carry narrow values
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam int unsigned CORES = 2;
-  localparam int unsigned BANKS = 2;
-  localparam int unsigned PORTS = 2;
-  localparam int unsigned FILL = 0;
-  localparam int unsigned COMB = 1;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned RESET_CYCLES = 3;
-  localparam logic [SOFT_W-1:0] FILLER_VALUE = SOFT_W'(SOFT_MAX);
 
   typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
-
-  typedef struct {
-    int unsigned due;
-    column_t data;
-    logic [LANES-1:0] checked;
-  } decoder_expect_t;
-
-  function automatic int unsigned chan_latency(int unsigned core);
-    return 2 + core;
-  endfunction
-
-  function automatic string port_name(int unsigned port);
-    return (port == FILL) ? "fill" : "combine";
-  endfunction
 
   logic rst_n = 1'b0;
   int unsigned cycle;
@@ -99,7 +82,7 @@ module chan_mem_bench
 
     uln_chan_mem #(
         .LANES(LANES),
-        .CHAN_LATENCY(2 + core)
+        .CHAN_LATENCY(chan_latency(core))
     ) u_dut (
         .clk(clk),
         .rst_n(rst_n),
@@ -123,173 +106,52 @@ module chan_mem_bench
     end
   endfunction
 
-  // first lane that differs, printed through 8-bit signed copies
-  function automatic string lane_difference(column_t got, column_t want, logic [LANES-1:0] mask);
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [SOFT_W-1:0] got_lane;
-      logic signed [SOFT_W-1:0] want_lane;
-      got_lane  = got[lane];
-      want_lane = want[lane];
-      if (mask[lane] && got_lane !== want_lane) begin
-        return $sformatf("lane %0d is %0d, expected %0d", lane, got_lane, want_lane);
-      end
-    end
-    return "no lane differs";
-  endfunction
+  chan_mem_ref #(LANES) reference = new();
 
-  // reference banks and counters
-  column_t bank_model[CORES][BANKS][MAX_COLS];
-  bit known[CORES][BANKS][MAX_COLS];
-  bit load_pending[PORTS][CORES];
-  bit load_check[PORTS][CORES];
-  int unsigned load_col[PORTS][CORES];
-  column_t load_expected[PORTS][CORES];
-  decoder_expect_t decoder_expected[CORES][$];
-  int unsigned load_reads[PORTS];
-  int unsigned load_writes[PORTS];
-  int unsigned load_checked[PORTS];
-  int unsigned decoder_reads[CORES];
-  int unsigned decoder_checked[CORES];
-  int unsigned decoder_lanes_checked;
-  int unsigned idle_checked;
-
-  function automatic void forget_banks();
-    for (int core = 0; core < CORES; core++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        for (int col = 0; col < MAX_COLS; col++) begin
-          known[core][bank][col] = 1'b0;
-        end
-      end
+  function automatic void check(string message);
+    if (message != "") begin
+      report(message);
     end
   endfunction
 
-  // returns of the last cycle, then this cycle's reads, then its writes, so that a read sees the
-  // column as it was before a write in the same cycle
+  // returns of the last edge, then this edge's reads, then its writes
   always @(posedge clk) begin
-    int writer;
-    int owner;
-    int bank;
-    int col;
-    decoder_expect_t item;
-    column_t got;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles at %0d lanes", cycle, LANES);
       $fatal(1);
     end
     if (!rst_n) begin
-      for (int port = 0; port < PORTS; port++) begin
-        for (int core = 0; core < CORES; core++) begin
-          load_pending[port][core] = 1'b0;
-        end
-      end
-      for (int core = 0; core < CORES; core++) begin
-        decoder_expected[core].delete();
-      end
-      // bank contents after a reset are not specified
-      forget_banks();
+      reference.reset();
     end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        for (int core = 0; core < CORES; core++) begin
-          got = (port == FILL) ? fill_rd_data[core] : comb_rd_data[core];
-          if (load_pending[port][core]) begin
-            if (load_check[port][core]) begin
-              if (got !== load_expected[port][core]) begin
-                report($sformatf(
-                       "core %0d %s read of column %0d: %s",
-                       core,
-                       port_name(
-                           port
-                       ),
-                       load_col[port][core],
-                       lane_difference(
-                           got, load_expected[port][core], '1
-                       )
-                       ));
-              end
-              load_checked[port]++;
-            end
-          end else begin
-            if (got !== '0) begin
-              report($sformatf(
-                     "core %0d %s read data not zero without a read addressed to it",
-                     core,
-                     port_name(
-                         port
-                     )
-                     ));
-            end
-            idle_checked++;
-          end
-        end
-      end
-
       for (int core = 0; core < CORES; core++) begin
-        if (decoder_expected[core].size() != 0 && decoder_expected[core][0].due == cycle) begin
-          item = decoder_expected[core].pop_front();
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (item.checked[lane] && dec_rd_data[core][lane] !== item.data[lane]) begin
-              report($sformatf(
-                     "core %0d decoder read: %s",
-                     core,
-                     lane_difference(
-                         dec_rd_data[core], item.data, item.checked
-                     )
-                     ));
-              break;
-            end
-          end
-          decoder_checked[core]++;
-          decoder_lanes_checked += $countones(item.checked);
-        end
+        check(reference.check_load(FILL, core, fill_rd_data[core]));
+        check(reference.check_load(COMB, core, comb_rd_data[core]));
+        check(reference.check_decoder(core, cycle, dec_rd_data[core]));
       end
 
       for (int port = 0; port < PORTS; port++) begin
         for (int core = 0; core < CORES; core++) begin
-          load_pending[port][core] = port_rd_en[port] && (port_core[port] == 1'(core));
-          if (load_pending[port][core]) begin
-            bank = int'(port_rd_bank[port]);
-            col = int'(port_rd_col[port]);
-            load_check[port][core] = known[core][bank][col] && !read_open[port];
-            load_col[port][core] = col;
-            load_expected[port][core] = bank_model[core][bank][col];
-            load_reads[port]++;
-          end
+          reference.load_read(port, core, port_rd_en[port] && (port_core[port] == 1'(core)),
+                              int'(port_rd_bank[port]), int'(port_rd_col[port]), read_open[port]);
         end
       end
-
       for (int core = 0; core < CORES; core++) begin
         if (dec_rd_en[core]) begin
-          bank = int'(dec_rd_bank[core]);
-          col = int'(dec_rd_col[core]);
-          item.due = cycle + chan_latency(core);
-          for (int lane = 0; lane < LANES; lane++) begin
-            item.checked[lane] = !decoder_open[core];
-            if (lane >= int'(dec_rd_lo[core]) && lane < int'(dec_rd_hi[core])) begin
-              item.data[lane] = FILLER_VALUE;
-            end else if (!dec_rd_written[core]) begin
-              item.data[lane] = '0;
-            end else begin
-              item.data[lane] = bank_model[core][bank][col][lane];
-              item.checked[lane] = item.checked[lane] && known[core][bank][col];
-            end
-          end
-          decoder_expected[core].push_back(item);
-          decoder_reads[core]++;
+          reference.decoder_read(core, cycle + chan_latency(core), int'(dec_rd_bank[core]),
+                                 int'(dec_rd_col[core]), dec_rd_written[core],
+                                 int'(dec_rd_lo[core]), int'(dec_rd_hi[core]), decoder_open[core]);
         end
       end
 
       // the combine write goes first, so the fill write wins a clash on one column
-      for (int step = 0; step < PORTS; step++) begin
-        writer = (step == 0) ? COMB : FILL;
-        if (port_wr_en[writer]) begin
-          owner = int'(port_core[writer]);
-          bank = int'(port_wr_bank[writer]);
-          col = int'(port_wr_col[writer]);
-          bank_model[owner][bank][col] = port_wr_data[writer];
-          known[owner][bank][col] = !write_open[writer];
-          load_writes[writer]++;
-        end
+      if (port_wr_en[COMB]) begin
+        reference.write(COMB, int'(port_core[COMB]), int'(port_wr_bank[COMB]),
+                        int'(port_wr_col[COMB]), port_wr_data[COMB], write_open[COMB]);
+      end
+      if (port_wr_en[FILL]) begin
+        reference.write(FILL, int'(port_core[FILL]), int'(port_wr_bank[FILL]),
+                        int'(port_wr_col[FILL]), port_wr_data[FILL], write_open[FILL]);
       end
     end
   end
@@ -795,20 +657,24 @@ module chan_mem_bench
     $display("chan lanes %0d %s: %0d errors", LANES, phase, errors);
     for (int port = 0; port < PORTS; port++) begin
       $display("  %s port: %0d writes, %0d reads, %0d reads checked", port_name(port),
-               load_writes[port], load_reads[port], load_checked[port]);
+               reference.load_writes[port], reference.load_reads[port],
+               reference.load_checked[port]);
     end
     $display("  decoders: %0d reads, %0d checked, %0d lanes checked",
-             decoder_reads[0] + decoder_reads[1], decoder_checked[0] + decoder_checked[1],
-             decoder_lanes_checked);
-    $display("  %0d load-port returns checked for zero, %0d bank handovers", idle_checked,
-             handovers);
+             reference.decoder_reads[0] + reference.decoder_reads[1],
+             reference.decoder_checked[0] + reference.decoder_checked[1],
+             reference.decoder_lanes_checked);
+    $display("  %0d load-port returns checked for zero, %0d bank handovers",
+             reference.idle_checked, handovers);
   endfunction
 
   function automatic void expect_all_returned();
     for (int core = 0; core < CORES; core++) begin
-      if (decoder_expected[core].size() != 0) begin
-        report($sformatf(
-               "core %0d: %0d decoder reads never returned", core, decoder_expected[core].size()));
+      if (reference.decoder_outstanding(core) != 0) begin
+        report(
+            $sformatf(
+            "core %0d: %0d decoder reads never returned", core, reference.decoder_outstanding(core)
+            ));
       end
     end
   endfunction
@@ -820,8 +686,6 @@ module chan_mem_bench
     done = 1'b0;
     errors = 0;
     handovers = 0;
-    decoder_lanes_checked = 0;
-    idle_checked = 0;
     for (int port = 0; port < PORTS; port++) begin
       port_core[port] = 1'b0;
       port_rd_en[port] = 1'b0;
@@ -833,9 +697,6 @@ module chan_mem_bench
       port_wr_data[port] = '0;
       port_last_col[port] = 0;
       port_read_col[port] = 0;
-      load_reads[port] = 0;
-      load_writes[port] = 0;
-      load_checked[port] = 0;
     end
     for (int core = 0; core < CORES; core++) begin
       dec_rd_en[core] = 1'b0;
@@ -844,13 +705,10 @@ module chan_mem_bench
       dec_rd_written[core] = 1'b0;
       dec_rd_lo[core] = '0;
       dec_rd_hi[core] = '0;
-      decoder_reads[core] = 0;
-      decoder_checked[core] = 0;
     end
     read_open = '0;
     write_open = '0;
     decoder_open = '0;
-    forget_banks();
 
     idle(4);
     rst_n <= 1'b1;
@@ -896,3 +754,5 @@ module chan_mem_bench
   end
 
 endmodule
+
+`default_nettype wire

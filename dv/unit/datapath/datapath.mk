@@ -3,6 +3,9 @@ DATAPATH_LISTS := rtl/uln.f rtl/core/datapath.f rtl/chk/datapath_chk.f
 DATAPATH_SOURCES := $(DATAPATH_LISTS) $(shell cat $(DATAPATH_LISTS) 2>/dev/null)
 DATAPATH_SYNTH_LANES := 32
 
+# the channel bench shares the channel memory reference with the core unit bench
+DATAPATH_REF_chan := dv/unit/core/chan_mem_ref_pkg.sv
+
 # keep lane loops rolled and skip C++ optimisation because the compile outlasts these short runs
 DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0
 
@@ -13,12 +16,12 @@ TESTS += datapath_shifter datapath_cnu datapath_chan
 
 # each testbench runs a 32-lane and a 384-lane bench side by side
 define datapath_test
-$(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) \
+$(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1)) \
     dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv
 	@mkdir -p $(DATAPATH_BUILD)
 	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(1) $(DATAPATH_VFLAGS) $(addprefix -f ,$(DATAPATH_LISTS)) \
-	  dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv \
-	  --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(1).build.log 2>&1 \
+	  $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv \
+	  dv/unit/datapath/tb_datapath_$(1).sv --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(1).build.log 2>&1 \
 	  || { tail -n 30 $(DATAPATH_BUILD)/$(1).build.log; exit 1; }
 
 build-datapath_$(1): $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1)

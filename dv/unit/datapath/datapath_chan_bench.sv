@@ -1,5 +1,8 @@
+`default_nettype none
+
 module datapath_chan_bench
   import uln_pkg::*;
+  import chan_mem_ref_pkg::*;
 #(
     parameter int unsigned LANES = 32,
     parameter int unsigned SEED = 3,
@@ -9,23 +12,16 @@ module datapath_chan_bench
     output int unsigned errors
 );
 
-  // reference models update their state with blocking assignments and narrow int helpers
+  // errors are counted with blocking updates at the clock edge, and the int helpers carry narrow
+  // values
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam int unsigned CORES = 2;
-  localparam int unsigned BANKS = 2;
   localparam int unsigned SWAP_PERIOD = 300;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
   localparam int unsigned REPORT_LIMIT = 8;
-  localparam logic [SOFT_W-1:0] FILLER_VALUE = SOFT_W'(SOFT_MAX);
 
   typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
-
-  typedef struct {
-    int unsigned due;
-    column_t data;
-  } expect_t;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -33,8 +29,6 @@ module datapath_chan_bench
   int unsigned fill_reads = 0;
   int unsigned fill_writes = 0;
   int unsigned decoder_reads = 0;
-  int unsigned fill_checked;
-  int unsigned decoder_checked[CORES];
 
   initial begin
     clk   = 1'b0;
@@ -67,24 +61,19 @@ module datapath_chan_bench
   logic fill_wr_bank = 1'b0;
   logic [COL_W-1:0] fill_wr_col = '0;
   column_t fill_wr_data;
-  column_t fill_rd_data;
+  column_t fill_rd_data[CORES];
+  column_t comb_rd_data[CORES];
 
-  // reference banks
-  column_t bank_model[CORES][BANKS][MAX_COLS];
-  expect_t fill_expected[$];
+  // decoder read port of each core
+  logic dec_rd_en[CORES] = '{default: 1'b0};
+  logic dec_rd_bank[CORES] = '{default: 1'b0};
+  logic [COL_W-1:0] dec_rd_col[CORES] = '{default: '0};
+  logic dec_rd_written[CORES] = '{default: 1'b0};
+  logic [N_W-1:0] dec_rd_lo[CORES] = '{default: '0};
+  logic [N_W-1:0] dec_rd_hi[CORES] = '{default: '0};
+  column_t dec_rd_data[CORES];
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
-    localparam int unsigned CHAN_LATENCY = 2 + core;
-
-    logic rd_en = 1'b0;
-    logic rd_bank = 1'b0;
-    logic [COL_W-1:0] rd_col = '0;
-    logic rd_written = 1'b0;
-    logic [N_W-1:0] rd_lo = '0;
-    logic [N_W-1:0] rd_hi = '0;
-    column_t rd_data;
-    expect_t expected[$];
-
     uln_chan_fill_if #(.LANES(LANES)) fill ();
 
     assign fill.core = fill_core;
@@ -95,6 +84,7 @@ module datapath_chan_bench
     assign fill.wr_bank = fill_wr_bank;
     assign fill.wr_col = fill_wr_col;
     assign fill.wr_data = fill_wr_data;
+    assign fill_rd_data[core] = fill.rd_data;
 
     // combine port idle in this bench
     uln_chan_fill_if #(.LANES(LANES)) comb ();
@@ -107,73 +97,61 @@ module datapath_chan_bench
     assign comb.wr_bank = 1'b0;
     assign comb.wr_col = '0;
     assign comb.wr_data = '0;
+    assign comb_rd_data[core] = comb.rd_data;
 
     uln_chan_mem #(
         .LANES(LANES),
-        .CHAN_LATENCY(CHAN_LATENCY)
+        .CHAN_LATENCY(chan_latency(core))
     ) u_dut (
         .clk(clk),
         .rst_n(rst_n),
         .core_id(1'(core)),
         .fill(fill.mem),
         .comb(comb.mem),
-        .rd_en(rd_en),
-        .rd_bank(rd_bank),
-        .rd_col(rd_col),
-        .rd_written(rd_written),
-        .rd_lo(rd_lo),
-        .rd_hi(rd_hi),
-        .rd_data(rd_data)
+        .rd_en(dec_rd_en[core]),
+        .rd_bank(dec_rd_bank[core]),
+        .rd_col(dec_rd_col[core]),
+        .rd_written(dec_rd_written[core]),
+        .rd_lo(dec_rd_lo[core]),
+        .rd_hi(dec_rd_hi[core]),
+        .rd_data(dec_rd_data[core])
     );
-
-    // reference read from the channel bank rules of the numerics chapter
-    always @(posedge clk) begin
-      if (rst_n) begin
-        if (expected.size() > 0 && expected[0].due == cycle) begin
-          if (rd_data !== expected[0].data) begin
-            report($sformatf("core %0d: read got %h expected %h", core, rd_data, expected[0].data));
-          end
-          void'(expected.pop_front());
-          decoder_checked[core]++;
-        end
-        if (rd_en) begin
-          expect_t item;
-          item.due = cycle + CHAN_LATENCY;
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (lane >= int'(rd_lo) && lane < int'(rd_hi)) begin
-              item.data[lane] = FILLER_VALUE;
-            end else if (rd_written) begin
-              item.data[lane] = bank_model[core][rd_bank][rd_col][lane];
-            end else begin
-              item.data[lane] = '0;
-            end
-          end
-          expected.push_back(item);
-        end
-      end
-    end
   end
 
-  assign fill_rd_data = g_core[0].fill.rd_data | g_core[1].fill.rd_data;
+  chan_mem_ref #(LANES) reference = new();
 
-  // fill port return, then the model write, so a same-cycle read sees the old column
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (fill_expected.size() > 0 && fill_expected[0].due == cycle) begin
-        if (fill_rd_data !== fill_expected[0].data) begin
-          report($sformatf("fill read got %h expected %h", fill_rd_data, fill_expected[0].data));
-        end
-        void'(fill_expected.pop_front());
-        fill_checked++;
-      end else if (fill_rd_data !== '0) begin
-        report("fill read data not zero while idle");
-      end
-      if (fill_rd_en) begin
-        fill_expected.push_back('{cycle + 1, bank_model[fill_core][fill_rd_bank][fill_rd_col]});
-      end
+  task automatic check(string message);
+    if (message != "") begin
+      report(message);
     end
-    if (fill_wr_en) begin
-      bank_model[fill_core][fill_wr_bank][fill_wr_col] <= fill_wr_data;
+  endtask
+
+  // returns of the last edge, then this edge's reads, then its write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reference.reset();
+    end else begin
+      for (int core = 0; core < CORES; core++) begin
+        check(reference.check_load(FILL, core, fill_rd_data[core]));
+        check(reference.check_load(COMB, core, comb_rd_data[core]));
+        check(reference.check_decoder(core, cycle, dec_rd_data[core]));
+      end
+
+      for (int core = 0; core < CORES; core++) begin
+        reference.load_read(FILL, core, fill_rd_en && (fill_core == 1'(core)), int'(fill_rd_bank),
+                            int'(fill_rd_col), 1'b0);
+        reference.load_read(COMB, core, 1'b0, 0, 0, 1'b0);
+        if (dec_rd_en[core]) begin
+          reference.decoder_read(core, cycle + chan_latency(core), int'(dec_rd_bank[core]),
+                                 int'(dec_rd_col[core]), dec_rd_written[core],
+                                 int'(dec_rd_lo[core]), int'(dec_rd_hi[core]), 1'b0);
+        end
+      end
+
+      if (fill_wr_en) begin
+        reference.write(FILL, int'(fill_core), int'(fill_wr_bank), int'(fill_wr_col), fill_wr_data,
+                        1'b0);
+      end
     end
   end
 
@@ -221,14 +199,14 @@ module datapath_chan_bench
     fill_reads += int'(fill_read);
     fill_writes += int'(fill_write);
 
-    g_core[0].rd_en <= decoder_read[0];
-    g_core[0].rd_bank <= !fill_bank[0];
-    g_core[0].rd_col <= COL_W'($urandom_range(MAX_COLS - 1));
-    g_core[0].rd_written <= ($urandom_range(3) != 0);
-    g_core[1].rd_en <= decoder_read[1];
-    g_core[1].rd_bank <= !fill_bank[1];
-    g_core[1].rd_col <= COL_W'($urandom_range(MAX_COLS - 1));
-    g_core[1].rd_written <= ($urandom_range(3) != 0);
+    dec_rd_en[0] <= decoder_read[0];
+    dec_rd_bank[0] <= !fill_bank[0];
+    dec_rd_col[0] <= COL_W'($urandom_range(MAX_COLS - 1));
+    dec_rd_written[0] <= ($urandom_range(3) != 0);
+    dec_rd_en[1] <= decoder_read[1];
+    dec_rd_bank[1] <= !fill_bank[1];
+    dec_rd_col[1] <= COL_W'($urandom_range(MAX_COLS - 1));
+    dec_rd_written[1] <= ($urandom_range(3) != 0);
     decoder_reads += int'(decoder_read[0]) + int'(decoder_read[1]);
     begin
       int unsigned low;
@@ -241,10 +219,10 @@ module datapath_chan_bench
         low  = high;
         high = keep;
       end
-      g_core[0].rd_lo <= N_W'(low);
-      g_core[0].rd_hi <= N_W'(high);
-      g_core[1].rd_lo <= N_W'(high - (high - low) / 2);
-      g_core[1].rd_hi <= N_W'(high);
+      dec_rd_lo[0] <= N_W'(low);
+      dec_rd_hi[0] <= N_W'(high);
+      dec_rd_lo[1] <= N_W'(high - (high - low) / 2);
+      dec_rd_hi[1] <= N_W'(high);
     end
   endtask
 
@@ -269,10 +247,7 @@ module datapath_chan_bench
     process::self().srandom(SEED);
     done = 1'b0;
     errors = 0;
-    fill_checked = 0;
     fill_wr_data = '0;
-    decoder_checked[0] = 0;
-    decoder_checked[1] = 0;
     fill_bank[0] = 1'b0;
     fill_bank[1] = 1'b1;
 
@@ -296,19 +271,27 @@ module datapath_chan_bench
       drive_cycle(fill_read, fill_write, decoder_read);
     end
     @(posedge clk);
-    fill_rd_en <= 1'b0;
-    fill_wr_en <= 1'b0;
-    g_core[0].rd_en <= 1'b0;
-    g_core[1].rd_en <= 1'b0;
+    fill_rd_en   <= 1'b0;
+    fill_wr_en   <= 1'b0;
+    dec_rd_en[0] <= 1'b0;
+    dec_rd_en[1] <= 1'b0;
     repeat (6) @(posedge clk);
 
-    if (fill_checked != fill_reads) begin
-      report($sformatf("checked %0d of %0d fill reads", fill_checked, fill_reads));
+    // every lane of every read is written before it is read, so all of them must be checked
+    if (reference.load_checked[FILL] != fill_reads) begin
+      report($sformatf("checked %0d of %0d fill reads", reference.load_checked[FILL], fill_reads));
     end
-    if (decoder_checked[0] + decoder_checked[1] != decoder_reads) begin
+    if (reference.decoder_checked[0] + reference.decoder_checked[1] != decoder_reads) begin
+      report($sformatf(
+             "checked %0d of %0d decoder reads",
+             reference.decoder_checked[0] + reference.decoder_checked[1],
+             decoder_reads
+             ));
+    end
+    if (reference.decoder_lanes_checked != decoder_reads * LANES) begin
       report(
           $sformatf(
-          "checked %0d of %0d decoder reads", decoder_checked[0] + decoder_checked[1], decoder_reads
+          "checked %0d of %0d decoder lanes", reference.decoder_lanes_checked, decoder_reads * LANES
           ));
     end
     $display("chan lanes %0d: %0d fill writes, %0d fill reads, %0d decoder reads", LANES,
@@ -317,3 +300,5 @@ module datapath_chan_bench
   end
 
 endmodule
+
+`default_nettype wire
