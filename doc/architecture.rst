@@ -245,8 +245,7 @@ are multiples of 64, so a run never splits. The 424 filler bits of
 A = 8,000 shift every later position by 40 within its 64, and from there
 each run that reaches a column boundary splits into two pieces. The
 top-level fill test uses A = 8,424, which has no filler, and measures the
-same 1,088 and 1,005 cycles as the unit test does for that block. The two
-benches therefore agree, and neither memory model is the cause.
+same 1,088 and 1,005 cycles as the unit test for that block.
 
 HARQ combiner
 -------------
@@ -269,9 +268,8 @@ Read-ahead. For a combining block (HARQ set, HARQ_FIRST clear)
 column 2 on, with the remainder of Ncb for the last column. The reads start
 as soon as the address is known, while the bank is still being filled. The
 read client of the HARQ master buffers 256 beats (about 42 columns at
-Zc 384) and issues a burst only when it has room for all of it. The size
-was chosen to keep the pass at one beat per cycle at 200 cycles of memory
-latency. The data
+Zc 384) and issues a burst only when it has room for all of it, which keeps
+the pass at one beat per cycle at 200 cycles of memory latency. The data
 mover realigns each column, so its first byte arrives in byte lane 0, and
 on write-back it places byte lane 0 at the column's address. Columns
 therefore need no alignment in the soft buffer. The reader queues the number
@@ -360,15 +358,11 @@ bits. Fill and pass in series take 1,545 to 1,631 cycles, above the
 budget of half a block time (1,476 cycles) for filling a bank with its HARQ
 pass, so that budget is missed. Because each pass overlaps the next fill,
 blocks still finish 1,144 to 1,168 cycles apart when they arrive back to
-back. The figures with 70% ready move with the bus's random sequence. On
-the same test the RTL before the data mover's one-stage rotator gave 392,
-479 to 480 and 1,154 to 1,155 cycles there, and the always-ready figures
-are unchanged.
+back. The figures with 70% ready depend on the bus's random sequence.
 
 At the top level with a quiet memory (``make run-tb_fill_harq``), a BG1 Zc
 384 block at E_r = 64,000 without filler is filled in 1,088 cycles and
-combined in 392, so
-it reaches its core 1,480 cycles after its fill command, 4 cycles over the
+combined in 392, so it reaches its core 1,480 cycles after its fill command, 4 cycles over the
 budget. Blocks reach the cores 1,005 cycles apart with or without HARQ, and
 both cores keep 2.854 information bits per clock with every job a HARQ first
 transmission (``make run-tb_throughput_harq``).
@@ -615,93 +609,79 @@ cycles. Changing any of them requires regenerating the code table.
 Core size
 ---------
 
-A 384-lane core synthesizes to 597,694 cells and 488 RAM macros, 167,143 um2
-before placement (``make synth-core SYN_CORE_LANES=384``, RTL before the
-registered bank writes, the early scoreboard lookup and the latched results
-in flops). Nearly all of it
-scales with the lane count. The blocks are listed largest first.
+Nearly all of a core scales with ``LANES``. The layer scheduler grows only
+through the lifting sizes it has to serve: its shifts, rotations and fill
+bounds are as wide as the largest lifting size that fits (4 bits at 13
+lanes, 9 at 384), and its 20-entry read queue holds 36 bits per entry at 13
+lanes and 56 at 384. The 384-lane core has not been synthesized on the
+current RTL. At 13 lanes the core is 52,539 cells
+(``make synth-core SYN_CORE_LANES=13``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Block
+   * - Block (13 lanes)
      - Cells
-     - Area (um2)
      - Made of
-   * - minimum search (``u_min``)
-     - 167,853
-     - 22,010
-     - per lane the old-message subtraction, saturation, min1, min2, index and sign tracking with the offset, over two pipeline stages
-   * - shifter (``u_shifter``)
-     - 134,355
-     - 15,384
-     - nine barrel levels in each direction on 384 x 9 bits, the input register and the lane select
+   * - layer scheduler (``u_sched``) and read queue
+     - 13,770
+     - the code table lookups, the shift reduction and the read-order pipeline
    * - drain (``u_drain``)
-     - 122,219
-     - 30,038
-     - the update stage for 384 lanes and the four latched results, which were 134 register-file macros of 32 x 46 in that run and are flops since
-   * - channel banks (``u_chan_mem``)
-     - 57,667
-     - 32,892
-     - 96 macros (two banks of 48 of 128 x 64), filler and written masks, the read return muxes and the output register
-   * - issue (``u_issue``)
-     - 48,751
-     - 6,834
-     - the forwarded APP and sign words, the shifter input select, the old-message pipeline, scoreboard, free list and candidate registers
-   * - layer scheduler (``u_sched``)
-     - 23,928
-     - 3,189
-     - the code table lookups and the read-order pipeline, which do not depend on the lane count
-   * - CB CRC (``u_crc``)
-     - 16,288
-     - 2,093
-     - the CRC update over a 384-bit column per cycle for each selectable polynomial
-   * - block control
-     - 10,092
-     - 1,062
-     - block parameters, the lane mask, states and the shifter input select
+     - 6,935
+     - the update stage and the four latched results in flops
+   * - minimum search (``u_min``)
+     - 6,425
+     - per lane the old-message subtraction, saturation, min1, min2, index and sign tracking with the offset, over two pipeline stages
    * - unload (``u_unload``)
-     - 9,212
-     - 1,986
-     - per-column rotations and the result buffer of 22 columns in 9 macros
-   * - termination (``u_term``)
-     - 5,594
-     - 784
-     - per-lane parity and change registers and their masked reductions
-   * - APP, check-message, Q, sign and edge RAMs
-     - 1,735
-     - 50,871
-     - 54, 90, 84, 18 and 3 macros, and the row select of the sign and edge RAMs
+     - 5,734
+     - per-column rotations and the result buffer
+   * - CB CRC (``u_crc``)
+     - 4,142
+     - the CRC update over one column per cycle for each selectable polynomial
+   * - issue (``u_issue``)
+     - 4,140
+     - the forwarded APP and sign words, the shifter input select, the old-message pipeline, scoreboard, free list and candidate registers
+   * - channel banks (``u_chan_mem``)
+     - 3,997
+     - two banks, filler and written masks, the read return muxes and the output register
+   * - shifter, block control, termination and RAM macros
+     - 7,396
+     - the rest
+
+The unload keeps its 68-column rotation table at the full 9-bit shift
+width, although 13 lanes need 4 bits. The core is synthesized one module at
+a time, so the constant upper bits that the scheduler hands the issue at 13
+lanes are not removed inside the issue.
 
 Size of the top without its cores
 ---------------------------------
 
 ``make synth-top-rest`` synthesizes the default build at ``LANES`` 384 in
-the OpenROAD flow on ASAP7 with both decoder cores as black boxes. On the
-RTL before the changes described below it gave 985,933 cells and 168,565 um2
-(macros counted as one cell each). It has not been rerun on the changed RTL.
+the OpenROAD flow on ASAP7 with both decoder cores as black boxes. It gives
+942,509 cells and 160,616 um2 (macros counted as one cell each), with a
+worst slack of +787.4 ps on data paths at the slow corner before placement.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (``make synth-top-rest``, before the changes below)
+   * - Unit
      - ASAP7 cells
    * - input path (``rtl/rr``)
-     - 254,390
+     - 239,399
    * - data master (``rtl/dma``, 95 RAM macros)
-     - 233,936
+     - 209,609
    * - encode path (``rtl/enc``)
-     - 166,511
+     - 167,649
    * - HARQ combiner (``rtl/harq``)
      - 115,280
    * - segmentation and concatenation
-     - 83,449
+     - 84,301
    * - HARQ master
-     - 70,687
+     - 64,583
    * - job front end
-     - 51,219
+     - 51,213
    * - glue logic of the top
-     - 10,459
+     - 10,473
 
 Each of the four largest units was also synthesized alone to see where its
 cells are. The unit is read through ``read_slang`` with the top's file list
@@ -723,56 +703,46 @@ other but not with the flow's figures.
    :header-rows: 1
 
    * - Unit
-     - Generic gates before
-     - After
-     - Largest parts before the changes
+     - Generic gates
+     - Largest parts
    * - ``uln_input_path``
-     - 191,904
      - 171,678
-     - scaler 95,095, accumulator 59,180, de-interleaver 27,410
+     - scaler 74,823, accumulator 59,180, de-interleaver 27,410
    * - ``uln_dma_master`` (data master)
-     - 110,607
      - 101,722
-     - eight byte rotators 33,960, four read output queues 23,270, four read burst queues 10,502
+     - eight byte rotators 29,256, four read output queues 19,084, four read burst queues 10,502
    * - ``uln_enc_path``
-     - 102,097
      - 100,937
-     - segmenter 26,129, pack and its beat queue 17,364, shifter 11,686, step program 9,735, TB CRC 9,562
+     - segmenter, pack and its beat queue, shifter, step program, TB CRC
    * - ``uln_harq_combine``
-     - 74,872
      - 74,872
      - per-column pass 70,487
 
-Input path. Half of the unit was the scaler's 128 multipliers, two per LLR
-lane at 64 lanes. The first product, LLR magnitude times the 12-bit scale,
-is now held at 8,064 when it is larger. Every gain is at least 1.0, so such
-a product always clips to 31 and the result is unchanged, and the gain
-multiplier shrinks from 19 by 8 to 13 by 8 bits. The scaler drops from
-95,095 to 74,823 gates. The accumulator is made of column-wide logic: 384
-saturating adders, a four-way select of the old column between the bank and
-the two forwarded writes, and the write and forwarding registers of 3,072
-bits each. The bank port writes whole columns, so that width stays. The
-de-interleaver holds two windows of 512 LLRs in flops and gathers a stream
-from the 3,072-bit window through a shifter.
+Input path. The scaler's 128 multipliers, two per LLR lane at 64 lanes, are
+the largest part. The first product, LLR magnitude times the 12-bit scale,
+is held at 8,064 when it is larger. Every gain is at least 1.0, so such a
+product always clips to 31 and the result is unchanged, and the gain
+multiplier is 13 by 8 bits. The accumulator is made of column-wide logic:
+384 saturating adders, a four-way select of the old column between the bank
+and the two forwarded writes, and the write and forwarding registers of
+3,072 bits each. The bank port writes whole columns, so that width stays.
+The de-interleaver holds two windows of 512 LLRs in flops and gathers a
+stream from the 3,072-bit window through a shifter.
 
-Data master. Every client realigns its own data, so eight 512-bit byte
-rotators (four read, four write) made up a third of the unit. Each rotator
-had a register between its coarse and fine steps, and it is now one stage of
-six byte-mux levels, which is expected to fit the 450 MHz clock but has not
-been timed. With it the read credit loop is one cycle shorter, and each read
-client's output queue, 531 bits a beat in flops, holds five beats instead of
-six with the same one-beat slack. The rotators drop from 33,960 to 29,256
-gates and the output queues from 23,270 to 19,084. The beat buffers are RAM
-macros already. A further saving would realign read data once on the shared
-R channel before it is buffered, which needs a previous-beat register per
-client and a rework of the flush beat, and was not done.
+Data master. Every client realigns its own data with a 512-bit byte rotator
+of one stage of six byte-mux levels, eight in all (four read, four write).
+The data master meets timing with +792.8 ps in ``make synth-top-rest``.
+Each read client's output queue holds five beats of 531 bits in flops. The
+beat buffers are RAM macros. A further saving would realign read data once
+on the shared R channel before it is buffered. That needs a previous-beat
+register per client and a rework of the flush beat, and is not done.
 
 Encode path. No part dominates. The encoder's column buffers are RAM macros.
 The rest is the segmenter's two-beat window and chunk shifter, the packer
 and its six-beat queue in flops (kept under 4,096 bits), the one-bit-wide
 shifter for any lifting size, the step program's shift table read as logic,
 and separate TB CRC-24 and CRC-16 engines over half a beat per cycle. The
-coded-bit writer is now the group writer ``uln_group_writer`` that the
+coded-bit writer is the group writer ``uln_group_writer``, which the
 concatenator's payload writer uses too.
 
 HARQ combiner. The pass is almost the whole unit. It holds three columns of
@@ -780,5 +750,172 @@ HARQ combiner. The pass is almost the whole unit. It holds three columns of
 combines all 384 lanes of a column in one cycle with 384 saturating adders
 and their filler and lane masks, and selects each write-back beat from 12
 candidates. A column takes six bus beats at Zc 384, so combining 64 lanes
-per beat as the stored bytes arrive would need only 64 adders. That change
-reorders the bank read ahead of the stored bytes and was not made.
+per beat as the stored bytes arrive would need only 64 adders. That would
+move the bank read ahead of the stored bytes and is not done.
+
+Synthesis and layout
+--------------------
+
+``make synth``, ``make synth-core``, ``make synth-top-rest`` and
+``make pnr`` share ``syn/config.mk`` and ``syn/constraint.sdc``: ASAP7, one
+clock of 2,222 ps (450 MHz), and an I/O budget of 40 percent of the period
+on each side with a minimum delay of 5 percent (111 ps). ``rst_n`` has an
+input delay of 200 ps, the budget of the reset-to-output paths through the
+AXI-Lite ready and valid outputs. Synthesis is timed at the slow corner.
+
+The two-core build synthesized flat does not fit a 24 GB machine, so
+``make synth`` synthesizes the 384-lane core (``uln_core_top``) and the top
+with both cores as black boxes on their own, and OpenSTA links the two
+netlists into ``uln_top`` with no black box left. Both cores are one module
+with the core number as a tied input, so one core netlist stands for both.
+``make synth`` passes only if the core report and the linked report both
+meet timing.
+
+Synthesis leaves every net unbuffered, and a net into tens of RAM macro pins
+then shows about a nanosecond that the flow removes at floorplan and
+placement. ``syn/report_synth.tcl`` therefore times a core netlist twice,
+as synthesized and after ``repair_design -pre_placement``, which buffers the
+unplaced netlist for fanout, slew and capacitance with no wire load and no
+sizing for timing. The second figure decides whether
+``make synth-core`` passes. OpenSTA cannot buffer, so the linked report of
+``make synth`` times both netlists as synthesized, names the core netlist it
+linked, and quotes the core's two figures from the core report under their
+own label. The procedures shared by the three reports are in
+``syn/report_procs.tcl``.
+
+At 128 lanes (``make synth-core SYN_CORE_LANES=128``, core RTL before the
+narrowed scheduler read queue) buffering raises the worst slack from
++522.0 ps to +842.5 ps, both at the channel bank ports, and the worst RAM
+control pins are the APP read enable at +1,874.7 ps and the sign RAM at
++1,872.0 ps. The control nets still fed through logic are the APP and sign
+write enable (the update valid gated by the stop, about 72 macros at 384
+lanes) and the channel bank read address and enable, which come from the
+issue decision through the next candidate into 48 macros per bank.
+
+Layout
+~~~~~~
+
+``make pnr`` places and routes one decoder core through the flat-port
+wrapper ``uln_core_top`` at ``PNR_LANES`` lanes, 13 by default. Thirteen is
+the smallest lane count at which the per-edge sign RAM and the Q RAM hold
+more than 4,096 bits and are mapped to register-file macros. At 8 lanes
+both stay flip-flops and the core is larger, so the smallest core that
+keeps every RAM in a macro is placed. The flow runs on four threads (``PNR_THREADS``)
+under a 16 GB virtual memory cap, with timing-driven global placement off.
+The timing repairs after placement, after the clock tree and after global
+routing run as the flow sets them, on both corners.
+
+After the flow, ``syn/report_pnr.tcl`` reads the final database with the
+flow's extracted parasitics and propagated clocks, and
+``scripts/pnr_check.py`` applies the pass criteria below. A missing report,
+a missing section or a line the script cannot parse fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Read from
+   * - every signal net with two or more terminals has a routed wire
+     - final database (``uln_pnr.rpt``)
+   * - no router DRC violation
+     - ``5_2_route.json`` and ``5_route_drc.rpt``
+   * - no unplaced instance
+     - final database
+   * - worst setup and hold slack at least zero and no negative total, at the WC and at the BC corner
+     - final database
+   * - the ``rst_n`` port feeds buffers only, and no net of its buffer tree drives more than 64 loads
+     - final database
+
+The gate-level test ``dv/gate/tb_core_gate.sv`` runs in Icarus on the
+routed netlist (``make pnr-gate``) or the synthesized one
+(``make pnr-gate-synth``) with the platform's RVT cell models, ``empty.v``
+and the RAM macro models in ``syn/models``. The flip-flop models start at
+X. ``rst_n`` is held low for one clock, and ``start_ready``,
+``bank_release`` and ``res_valid`` must then be known for 40 cycles. The
+payload of those handshakes (``bank_release_id``, ``res_slot``,
+``res_block``, ``res_status``) and the RAM read data stay unknown until
+their first transfer. The test then loads and decodes every block of
+``dv/tests/cases/lanes32.blk`` that fits the lane count, the first one
+straight after reset, and checks the hard decisions, iteration count and
+the syndrome, CRC and retry flags against the model's values. At 13 lanes
+these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
+``make pnr-rtl`` runs the same blocks on the RTL core.
+
+Hold repair
+~~~~~~~~~~~
+
+The hold repair after the clock tree of the 13-lane layout inserts 11,796
+buffers, on a core RTL without the registered channel-bank writes, the
+candidate reads and the narrowed scheduler read queue
+(``make pnr-report PNR_STAGE=4_cts`` on the ``make pnr`` run). Most sit on
+paths from the block's input ports. The minimum input delay of 111 ps is
+counted from the ideal clock edge, but inside the block the propagated
+clock reaches the flip-flops 320 to 330 ps (BC) and 470 to 480 ps (WC)
+after the clock port, and the RAM macros up to 440 ps (BC). The clock
+insertion delay of the flip-flop that drives the input outside the block is
+not modelled. Every input that reaches a register or a macro through little
+logic therefore needs 200 to 300 ps more delay. Inside the full build these
+inputs come from flip-flops on the same clock tree.
+
+The rest sit in front of RAM macro pins driven straight from flip-flops. The
+flow builds the macros their own clock tree, which reaches them 50 to 130 ps
+after the register tree at BC, and the register-file macro models have a
+hold time of 50 ps on every input against a clock-to-output of about 54 ps.
+No path from one flip-flop to another violates hold before the repair.
+
+The endpoints below were found by running the flow's clock tree commands
+again on the placed database (``3_place.odb``) in OpenROAD by hand, before
+the repair. No make target reproduces them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold endpoints before the repair, BC
+     - Endpoints
+     - Worst slack (ps)
+   * - input port to a channel bank macro (fill and combiner write data)
+     - 272
+     - -303
+   * - input port to a flip-flop (block parameters, written mask, scheduler, unload, CRC)
+     - 437
+     - -188
+   * - flip-flop to a RAM macro pin (APP, check-message, Q, sign and info RAMs)
+     - 581
+     - -111
+   * - flip-flop to flip-flop
+     - 0
+     -
+
+At WC the flow's repair log gives 828 endpoints before the repair, worst
+slack -365.8 ps. The buffers by the unit of the pin each chain feeds are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pin fed
+     - Hold buffers
+   * - between input ports and their input buffers
+     - 3,417
+   * - channel banks, flip-flops
+     - 2,531
+   * - channel banks, macro pins
+     - 2,175
+   * - core control registers
+     - 1,531
+   * - APP RAM
+     - 838
+   * - check-message RAM
+     - 556
+   * - Q RAM
+     - 442
+   * - sign RAM
+     - 175
+   * - unload
+     - 100
+   * - issue
+     - 18
+   * - info RAM
+     - 11
+   * - CRC
+     - 2

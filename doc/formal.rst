@@ -18,16 +18,9 @@ holds for every trace of the stated number of cycles from reset.
 Results
 -------
 
-Run times were measured with the proofs run one after another under the
-``formal`` target, which took 1,116 s in that run before
-``formal_harq_lock`` was added, on a machine shared with other builds.
-``formal_harq_lock`` was then run on its own. ``formal_harq_pass``,
-``formal_harq_pass_beats`` and ``formal_llr_scale`` were run one after another
-with their ``run-formal_`` targets at a load average near 30 on eight
-processors. A time covers every task of the proof. Sizes not listed are
-the module defaults. The results are for the RTL as committed with this
-table, and the front-end proofs must be run again after any change in
-``rtl/fe``.
+A time is the wall-clock time of every task of the proof on a shared
+machine, and grows with its load. Sizes not listed are the module defaults.
+The front-end proofs must be run again after any change in ``rtl/fe``.
 
 .. list-table::
    :header-rows: 1
@@ -199,8 +192,7 @@ table, and the front-end proofs must be run again after any change in
      - JOB_SLOTS 2, 2 table entries, 2-bit process numbers
      - abc pdr
      - unbounded
-     - proved in 33 s alone, 239 s with ``run-formal_harq_lock`` at a
-       load average of 35
+     - proved in 33 to 57 s
      - ``a_harq_one_job``, ``a_harq_one_owner`` and ``a_harq_entry_once`` in
        ``rtl/chk/uln_fe_chk.sv``
 
@@ -266,16 +258,14 @@ fetch harness returns each descriptor with its read address in the TAG field
 and zero elsewhere, which lets the entry check follow the data. The
 simulation twin pairs each read response with its request address instead.
 
-When the proofs were written, each passing proof was also run against a copy
-of the RTL with one seeded fault in the checked logic, and each of these runs
-failed. Those fault runs were not repeated for the results above.
-The HARQ combine and scaling proofs were run against seeded faults before
-their results above. ``formal_harq_pass`` failed on a plain 8-bit add in
-place of the saturating combine, and on ``sat_add_soft`` clamping negative
-sums at -128 instead of -127. ``formal_llr_scale`` failed with a trace on
--128 read as magnitude 0. On a clip that lets 32 through and on a negative
-LLR built from a magnitude with its top bit set, it ended as a failed
-induction at depth 4 and failed with a trace at depth 8.
+When it was written, each proof was run against a copy of the RTL with one
+fault seeded in the checked logic, and failed there. ``make formal`` does
+not repeat these runs. ``formal_harq_pass`` fails on a plain 8-bit add in place of
+the saturating combine, and on ``sat_add_soft`` clamping negative sums at
+-128 instead of -127. ``formal_llr_scale`` fails with a trace on -128 read
+as magnitude 0. On a clip that lets 32 through and on a negative LLR built
+from a magnitude with its top bit set, it ends as a failed induction at
+depth 4 and fails with a trace at depth 8.
 
 The two front-end harnesses repeat the submodule wiring of ``uln_job_fe``
 (arbiter, ring fetch, job table and completion writer) instead of
@@ -297,9 +287,9 @@ copies entry 1 as entry 0. Once FETCH_ERROR is clear the ring fetches from
 CONS again, so entry 1 runs twice and entry 0 never runs, and a later copy
 can be made from a ring in which CONS equals PROD. On such a ring fetch the
 entry check fails after 13 cycles and the posted check after 22, which sets
-their depths to 20 and 24 cycles. ``uln_ring_fetch`` now sets ``drop`` for a
-grant in that cycle, and both checks hold. Neither check closed under pdr
-within 20 minutes, so both are bounded.
+their depths to 20 and 24 cycles. ``uln_ring_fetch`` sets ``drop`` for a
+grant in that cycle, and both checks hold to those depths. Neither check
+closes under pdr within 20 minutes, so both are bounded.
 
 Running
 -------
@@ -314,11 +304,9 @@ three run under the ``formal`` target only, with a limit of 30 minutes a
 task, because their run times pass two minutes. ``formal_harq_lock`` is a
 test with a limit of 30 minutes, as explained below. A limit is processor
 time of each solver process, and a task also stops after four times its
-limit in wall-clock time, but not before an hour. Under the load of a
-clean-clone CI run (a load average near 30 on 8 processors) a solver gets
-about a quarter of a processor, and a wall-clock limit of 480 s stopped
-``formal_fe_slot`` and ``formal_fe_entry`` before their processor time
-was used. Results and logs go to ``$(BUILD)/formal/``, one
+limit in wall-clock time, but not before an hour. The wall-clock margin is
+that wide because a solver gets about a quarter of a processor while the
+whole CI command runs on 8 processors. Results and logs go to ``$(BUILD)/formal/``, one
 verdict line a task in its ``.result`` file, and the trace of a failed proof
 is written to its folder as a VCD file.
 
@@ -326,15 +314,12 @@ HARQ lock run time
 ------------------
 
 ``formal_harq_lock`` runs pdr on the lock and the job table with JOB_SLOTS 2,
-2 table entries and 2-bit process numbers. It took 33 to 57 s alone. At a
-load average of 25 to 35 the same proof took 131 s, 149 s, 239 s and 776 s
-(the last two running at the same time), of which pdr itself took 90 s to
-727 s, so the two-minute
-limit was missed more often than not. Three changes were tried at that load.
-With 1-bit process numbers the proof still states every property (two
-processes, two table entries), but pdr proved it once in 55 s and gave no
-result within 400 s on a second run. K-induction with smtbmc yices ended
-undecided at depth 12. Proving the one-job and the dispatch property on
-their own took 89 s and 134 s, no less than the three together. The proof
-therefore keeps its size and engine, and its test has the 30-minute limit
-of the long proofs, a little over twice the longest run measured.
+2 table entries and 2-bit process numbers. It takes 33 to 57 s alone, but
+up to 776 s on a loaded machine, most of it in pdr, so a two-minute limit
+would fail it more often than not. The smaller and other forms of the proof
+are no faster. With 1-bit process numbers the proof still states every
+property (two processes, two table entries), but pdr does not close on it
+reliably within 400 s. K-induction with smtbmc yices ends undecided at
+depth 12. The one-job and the dispatch properties proved on their own take
+no less time than the three together. The proof therefore keeps its size
+and engine, and its test has the 30-minute limit of the long proofs.

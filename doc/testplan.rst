@@ -141,7 +141,7 @@ design that released the process between the holder's last response and the
 issue changes no data, because every write of the holder already has its
 response, and it differs from the specification only when the holder is
 killed inside the window, where the later job must complete HARQ invalid.
-No test aborts a holder inside the window yet. The window itself is reached
+No test aborts a holder inside the window. The window itself is reached
 by ``tb_harq_record_window``.
 
 The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
@@ -257,6 +257,9 @@ pairs 1, 2 and 7 the first transmission fails and the combination passes.
 Tests
 -----
 
+The build column gives the lane count of the default build, or names the
+bare build.
+
 .. list-table::
    :header-rows: 1
 
@@ -310,11 +313,41 @@ Tests
      - 24 aborts swept in 8-cycle steps across a job's completion write. Killed or pending aborts must give status aborted, refused ones a model result, and no job gets two records.
      - ``c_abort_killed``, ``c_abort_refused_committed``
      - R5 (abort at the commit point)
+   * - ``tb_abort_error_cycle``
+     - 32
+     - The delays from an LLR read error and from an ABORT write to the job table are measured first. Aborts are then swept over 13 steps around the error's cycle, and each job must complete with the status of the cause that reached the job table first (probe), aborted when both arrive in one cycle. At least one step must put both in one cycle.
+     -
+     - an abort and an error response of one job in the same cycle
+   * - ``tb_r13_reuse``
+     - 32
+     - A job on ring 2 completes, and three more move the ring so that a new job lands on its ring index. An abort of the completed job's sequence number must be refused, first while the new job is held unfetched by QUIESCE and then while it is in a slot behind slow reads. No pending-abort entry is left, and the new jobs match the model.
+     -
+     - R13
+   * - ``tb_r13_old_in_slot``
+     - 32
+     - A long job on ring 3 decodes while a new job is posted on its ring index and aborted by its own sequence number, once in a slot (killed) and once held unfetched by QUIESCE (pending, no data moved). The old job must not complete at the abort and must match the model, and the new job completes aborted.
+     -
+     - R13
+   * - ``tb_seq_wrap``
+     - 32
+     - 65,532 descriptor-error jobs on ring 6, then six jobs across the SEQ wrap held unfetched. The jobs with numbers 65,535 and 0 are aborted as pending, an abort of 2 (not posted) and of 65,531 (completed) are refused, and PENDING_ABORT holds exactly the two entries. After the resume SEQ reads 2, and a running job after the wrap is killed by its own number.
+     -
+     - R13 across the sequence number wrap
    * - ``tb_desc_error``
      - 32
      - Each descriptor error of the validation list (opcode, TBS 0, 28 and over 152 blocks, QM, MAX_ITER 0, G 0 and not a multiple of QM times layers, E of 2^20, LBRM with TBS_LBRM 0, Zc above ``LANES``), the check order (opcode before unsupported before field checks), unsupported encode and HARQ, and every case and encode vector that asks for a missing feature. None of these jobs touches its buffers, and a valid job after them decodes.
      - ``c_rule_*`` but ``c_rule_unsupported`` and ``c_rule_e_range``
      - unsupported features, descriptor errors
+   * - ``tb_ncb_filler``
+     - 32
+     - LBRM jobs whose Ncb ends at the filler end (K - 2 Zc) and at 1 must complete with a descriptor error and move no data, and a valid job after them must match the model.
+     -
+     - Ncb inside the filler
+   * - ``tb_short_g``
+     - 384
+     - A multi-block job with G / (Qm layers) equal to C - 1, and equal to 1, must complete with a descriptor error and move no data, and a valid job after them must match the model.
+     -
+     - E_r = 0 refused
    * - ``tb_cpl_full``
      - 32
      - A completion ring of 4 holds 3 records while CPL_CONS is held back, CPL_PROD stays for 5,000 cycles, then each CONS step releases exactly one record. With CPL_CTRL.ENABLE clear no record is written until it is set again.
@@ -325,6 +358,11 @@ Tests
      - Count trigger at 3 (no ``irq`` after 2, ``irq`` within 8 cycles of the third record's response), IRQ_ENABLE masking, W1C clearing IRQ_PENDING, the count trigger firing when COAL_COUNT is lowered to IRQ_PENDING, timer trigger of 400 cycles alone (``irq`` 400 to 416 cycles after the oldest record's response, also with a second completion inside the window), and the count trigger with a long timer.
      - ``c_irq_count``, ``c_irq_timer``, ``c_irq_count_before_timer``
      - interrupt coalescing
+   * - ``tb_irq_saturation``
+     - 32
+     - COAL_COUNT 0xFFFF and 65,534 descriptor-error completions leave ``irq`` low. The next one sets COMPLETION and ``irq``, 70 more leave IRQ_PENDING at 0xFFFF, and clearing COMPLETION resets IRQ_PENDING to 0 before three more completions and a decode count from there.
+     -
+     - IRQ_PENDING saturation
    * - ``tb_quiesce_reset``
      - 32
      - QUIESCE under traffic: STATUS.IDLE and QUIESCED with no burst open at the memory, no fetch or burst for 3,000 cycles, every fetched job completed and no unfetched one. Clearing QUIESCE resumes. A second quiesce is followed by reset, reset values, and a new job.
@@ -451,162 +489,162 @@ Tests
      -
      - banks and result buffers full under write backpressure
    * - ``tb_cores_random``
-     - full 384
+     - 384
      - Every job of ``random.vec``, HARQ pairs included, on the shipped build.
      -
      - random jobs with HARQ on two cores
    * - ``tb_throughput_harq``
-     - full 384
+     - 384
      - The measurement of ``tb_throughput`` on ``throughput_harq.vec``, the same block as a HARQ first transmission, with each of the eight jobs on its own process. Every core must reach 2.5 information bits per clock. Every soft buffer is compared with the model's after its job and again after the last job, and the HARQ master must see writes and no read.
      -
      - R8 with HARQ, combining pass beside the cores
    * - ``tb_fill_harq``
-     - full 384
+     - 384
      - One BG1 Zc 384 block at E = 64,000 (Qm 2) and at E = 25,344 (Qm 1), each with and without HARQ first transmissions, from ``fill.vec``. The blocks stop early, so the cores take them faster than the input path loads them. Three jobs run one at a time for the latency from the sequencer's fill command to the bank handed over, and twelve are posted together for the interval between banks handed over. Only intervals whose next fill command came before the earlier block left are counted. The mean interval must not exceed 1,476 cycles (half a block time). The latency is printed with its comparison to 1,476 cycles and does not fail the test.
      -
      - R11 at the top level
    * - ``tb_harq_combine``
-     - full 32
+     - 32
      - Processes 1 and 2 in two rings with a decode job, random ready and latency on both masters, then the pairs again on process 101 in one ring and on process 65,535 from two rings.
      - ``c_harq_combine``, ``c_combining``, ``c_harq_fail_then_pass``
      - HARQ combining, RV 0 then RV 2
    * - ``tb_harq_rv_mid``
-     - full 32
+     - 32
      - First transmissions with RV 2 and RV 3, then again over soft buffers that hold the other job's values. No HARQ read burst at all.
      - ``c_harq_first_rv_mid``, ``c_first_transmission``
      - first transmission skips the read
    * - ``tb_harq_corners``
-     - full 32
+     - 32
      - Pairs on processes 5 to 8: saturated LLRs with about six copies per position combined into saturation, limited buffer (RV 0 then 3), maximum filler (filler stored as +127), Zc 2. Then HARQ_STRIDE below C S gives a descriptor error and no HARQ burst.
      - ``c_combine_saturated``, ``c_rule_harq_stride``
      - HARQ corner cases
    * - ``tb_harq_lock``
-     - full 32
+     - 32
      - With HARQ write responses 3,000 to 4,000 cycles late, a first transmission and its combining job in one ring, and again in two rings, each with a job on another process in a third ring. The combining job's first read must come after the response of every earlier write to the process, and after every line of its blocks was written, and the other job's first HARQ write must come before that read.
      - ``c_harq_held_other_passes``
      - HARQ ownership, ordering of two jobs on one process
    * - ``tb_harq_abort``
-     - full 32
+     - 32
      - Abort of a first transmission on process 20 while its write-back is open, with a combining job queued behind it (HARQ invalid, no data moved, HARQ_INVALID set on the aborted job). A first transmission clears the entry and a combination decodes. Abort on process 21 while the LLRs are read and before any HARQ write, a combining job completing HARQ invalid, HARQ_INV_CLEAR, and a combination over a soft buffer loaded by the testbench.
      - ``c_kill_writeback``, ``c_kill_pass``, ``c_kill_harq_job``, ``c_abort_before_harq_write``
      - R2, R12, abort while HARQ write-back is in flight
    * - ``tb_harq_inv_full``
-     - full 32
+     - 32
      - Nine first transmissions killed by LLR read errors on processes 30 to 38. After eight the table is full, the ninth completion waits with GLOBAL_ERROR bit 1, IRQ_STATUS.HARQ_INV_FULL and ``irq`` set, and is written after one HARQ_INV_CLEAR. Both bits clear by W1C, and a clear of an absent process changes nothing.
      - ``c_harq_invalid_full``
      - R12 (read error before any HARQ write), table full
    * - ``tb_harq_bus_error``
-     - full 32
+     - 32
      - SLVERR on the first HARQ write of a first transmission and DECERR on the HARQ read of a combining job, each beside a HARQ job on another process and a decode job. The failing job completes with bus error, C blocks and HARQ_INVALID, its process enters the table, and the others match the model.
      - ``g_read0.c_error`` and ``g_write1.c_error`` (HARQ)
      - an error fails only its own job
    * - ``tb_harq_reset``
-     - full 32
+     - 32
      - Reset while a HARQ write burst is half done, with the memory model ports reset too, reset values and an access in the first cycle after reset, no burst for 500 cycles, then HARQ jobs on the same processes match the model.
      - ``c_reset_in_write`` (HARQ)
      - R3 on the HARQ master
    * - ``tb_harq_multiblock``
-     - full 384
+     - 384
      - Process 40 (three blocks, RV 0 then RV 2) and its first transmission again on process 41, random ready and latency on both masters.
      - ``c_later_block``
      - block offsets r S
    * - ``tb_harq_pending_abort``
-     - full 32
+     - 32
      - A first transmission on process 22 is posted while QUIESCE is set and aborted (pending, ring SEQ unchanged). After the resume it completes aborted with HARQ_INVALID set and moves no data, and the table holds 22. A combining job on 22 completes HARQ invalid with BLOCKS 0, a first transmission clears the entry, and the pair then matches the model.
      - pending abort of a HARQ job, combining job behind it
      - HARQ ownership (invalid-process table), R2, R5
    * - ``tb_harq_pending_abort_behind``
-     - full 32
+     - 32
      - On process 24, after a first transmission, a new first transmission is aborted while pending with a combining job right behind it in the same ring, and data write responses are made 1,500 cycles late from the resume on, so the aborted job's record is slow to complete. The combining job must complete HARQ invalid and move no data, and the table must hold 24.
      - combining job right behind a pending abort
      - HARQ ownership (a job aborted before it was fetched holds its process)
    * - ``tb_harq_pending_abort_sequence``
-     - full 32
+     - 32
      - The cases of ``tb_harq_pending_abort`` and then the case of ``tb_harq_pending_abort_behind`` at the usual write latency, in one run.
      - combining job right behind a pending abort, records flowing
      - HARQ ownership (a job aborted before it was fetched holds its process)
    * - ``tb_harq_pending_abort_held``
-     - full 32
+     - 32
      - The case of ``tb_harq_pending_abort_behind`` on process 23, with data write responses at their usual latency and CPL_CTRL.ENABLE cleared for 20,000 cycles from the resume, so the aborted job's record waits while the combining job is fetched. The combining job must wait for the aborted job's record, complete HARQ invalid and move no data, and the table must hold 23.
      - pending-aborted job whose record waits
      - HARQ ownership (a job aborted before it was fetched holds its process)
    * - ``tb_harq_record_window``
-     - full 32
+     - 32
      - A first transmission on process 50 (no reports, one payload beat) with its combining job waiting in another ring. The payload write response is held, the data master's address channel is stopped, and a job on process 51 is posted until its payload address is presented. The payload response is then released, so the record is issued while its address cannot be presented. The combining job must read the process before any completion address appears, and the read must fall after the holder's last response and before its record address. All three jobs must match the model, the window count must be non-zero and the invalid-process table must stay empty.
      - combining job dispatched between the holder's record issue and its record address
      - HARQ ownership (the hold ends at the issue of the record)
    * - ``tb_reset_first_cycle``
-     - full 32
+     - 32
      - With random ready and latency on both masters, HARQ first transmissions and decode jobs run until a data write burst is half done with data reads open, and an AXI-Lite write and read have been taken and are waiting for their responses. ``rst_n`` is pulled low for 3 cycles, and in a second round, with a HARQ write burst half done, for 1 cycle. No AXI-Lite ready or response is high in reset. In the first cycle with ``rst_n`` high a read of ARB_WEIGHT_LO and a write of ARB_WEIGHT_HI are presented, and ``arready``, ``awready`` and ``wready`` must all be high in that cycle. The read returns the reset value, the write takes effect, every other register holds its reset value, no burst follows for 500 cycles, and HARQ and decode jobs then match the model.
      - reset inside a data and a HARQ write burst with AXI-Lite responses pending, one-cycle reset
      - reset in mid-traffic and an access in the first cycle after it
    * - ``tb_harq_none``
-     - 32
+     - bare 32
      - Every job of ``harq.vec`` completes unsupported, every data write burst has ID 7, and the HARQ master stays idle.
      -
      - HARQ left out of the build
    * - ``tb_encode_cases``
-     - full 32
+     - 32
      - Every job of ``encode.vec``, ``encode_cases.vec`` and ``random_lanes32_encode.vec`` (every RV with maximum filler, every Qm with G not a multiple of 8, three layers, limited buffer on every RV, Zc 2), input and output at byte offsets 0, 1, 17, 33, 62 and 63, compared bit for bit. Blocks above ``LANES`` end with a descriptor error.
      - ``c_encode_rv*``, ``c_encode_qm*``, ``c_encode_lbrm``, ``c_encode_g_odd``, ``c_encode_out_unaligned``
      - encoder and rate matcher
    * - ``tb_encode_mixed``
-     - full 32
+     - 32
      - The encode cases and the usable decode cases shuffled, every other job on ring 0 and the rest over random rings, ready at 60 percent and latency up to 48 on both masters.
      - ``c_ring_mixed_ops``
      - mixed traffic
    * - ``tb_encode_loop``
-     - full 32
+     - 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.
      -
      - end-to-end consistency
    * - ``tb_encode_abort``
-     - full 32
+     - 32
      - SLVERR on a payload read (ID 3), DECERR on a coded write (ID 5), an abort while the payload is read and one while coded bits are written, each with encode and decode jobs behind it that must match the model.
      - ``g_read3.c_error``, ``g_write5.c_error`` (data), ``c_kill_payload_read``
      - an error fails only its own job, abort of an encode
    * - ``tb_encode_reset``
-     - full 32
+     - 32
      - Reset while a coded write is open, reset values, no burst for 500 cycles, then encode jobs match the model.
      - ``g_records.c_first_record_after_busy_reset``
      - R3 on the encode path
    * - ``tb_encode_large``
-     - full 384
+     - 384
      - Every job of ``encode_large.vec`` (A of 3,824 with CRC16 and 3,840 with CRC24A, several blocks on both base graphs), ``encode.vec``, ``multiblock_encode.vec`` and ``random_encode.vec``.
      - ``c_encode_multi_block``, ``c_block_crc``
      - large lifting sizes
    * - ``tb_encode_throughput``
-     - full 384
+     - 384
      - Eight BG1 Zc 384 encodes of G = 25,344 posted together. Coded bits per cycle between the first and last record response must be at least 32.
      -
      - encoder throughput
    * - ``tb_encode_none``
-     - 32
+     - bare 32
      - Every job of ``encode.vec`` and ``encode_cases.vec`` completes unsupported and every data write burst has ID 7.
      -
      - encoder left out of the build
    * - ``tb_cover_regs``
-     - full 32
+     - 32
      - CONTROL, ARB_MODE, IRQ_ENABLE, CPL_CTRL and the CTRL register of every ring are written with every strobe, then with the byte 0 strobe low (the field must keep its value), with only the byte 0 strobe (the field must change) and with no strobe (nothing changes).
      - ``c_write_without_byte0``
      - byte strobes of byte 0 fields
    * - ``tb_cover_encode``
-     - full 32
+     - 32
      - Each job of ``cover.vec`` (BG1 encodes of A = 504 and 512, 63 and 64 payload bytes in the last beat, whose 16-bit TB CRC needs another beat) six times at the encode alignments, compared bit for bit.
      - ``c_tb_crc_spill``
      - TB CRC past the last payload beat
    * - ``tb_cover_desc``
-     - full 32
+     - 32
      - A descriptor with G = 2^21, Qm 8 and two layers, whose symbol count per block is below 2^20 but whose E_r is 2^21, must complete with a descriptor error and no data moved, and a valid job after it must match the model.
      - ``c_rule_e_range``
      - E_r range after the symbol count passes
    * - ``tb_cover_coded_kill``
-     - full 32
+     - 32
      - A BG1 Zc 32 encode of G = 196,608 (``cover_coded.vec``, 24 KB of coded bits) alone on the data master. Once a coded burst has taken its first W beat the memory model holds WREADY low, the encoder runs on for 3,000 cycles and the job is aborted (outcome killed, status aborted). The same encode then gets SLVERR on its first coded burst, returned 3,000 cycles after the burst's last beat, with WREADY held low from that beat on (status bus error, one block). Four encodes and a decode behind each kill must match the model, and GLOBAL_ERROR reads 0 at the end.
      - ``c_kill_coded_write``, ``g_write5.c_error`` (data)
      - kill of an encode whose coded write waits on the port
    * - ``tb_cover_coded_reset``
-     - full 32
+     - 32
      - The same encode with WREADY held low in the middle of a coded burst (ID 5), then reset. Reset values with an access in the first cycle after reset, no burst for 500 cycles, then the long encode, four encodes and a decode match the model.
      - ``g_coded.c_reset_in_coded_write``, ``g_records.c_first_record_after_busy_reset``
      - R3 on the encode path
@@ -648,47 +686,71 @@ again.
    * - ``harq_unit``
      - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values.
 
-Coverage of findings
---------------------
+Other unit tests
+----------------
+
+These benches and checks also run under ``make test``, each with
+``make run-<test>``. Their expected values come from the bit-true model, a
+reference in the bench written from the numerics chapter, or a fresh run of
+a generator.
 
 .. list-table::
    :header-rows: 1
 
-   * - Finding
-     - Covered by
-   * - R1
-     - ``tb_bus_error_job``, ``tb_abort``, ``tb_kill_multiblock``
-   * - R2
-     - ``tb_harq_abort``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_sequence``, ``tb_harq_pending_abort_held``
-   * - R3
-     - ``tb_quiesce_reset``, ``tb_reset_traffic``, ``tb_reset_first_cycle``
-   * - R4
-     - ``tb_corner_repetition``
-   * - R5
-     - ``tb_abort``, ``tb_abort_race``, ``tb_harq_pending_abort``
-   * - R6
-     - ``tb_large`` (Qm 1 at Zc 384); no vector has QPSK repetition at Zc 384
-   * - R7
-     - ``tb_corner_early_term``, ``tb_corner_retry``
-   * - R8
-     - ``tb_throughput``, ``tb_throughput_harq``; the comparison with the schedule generator's prediction is not made here
-   * - R9
-     - ``tb_corner_filler``, ``tb_large``
-   * - R10
-     - ``tb_corner_early_term``, ``tb_backpressure``
-   * - R11
-     - ``tb_corner_csi``, ``tb_fill_harq`` (E of 25,344 and 64,000 at the top level)
-   * - R12
-     - ``tb_harq_abort``, ``tb_harq_inv_full``
-   * - R13
-     - partly: aborts name sequence numbers throughout ``tb_abort`` and ``tb_abort_race``; the planned case aborts a completed job after software has posted a new job at the same ring index, which must be refused
-   * - R14
-     - ``tb_cases`` and the corner vectors whose highest received column lies below the last parity column
+   * - Test
+     - Unit
+     - Stimulus and checks
+   * - ``fe_unit``
+     - job front end
+     - Register access, ring fetch in arbitration order, dispatch and completion records against the posted jobs, aborts, HARQ ownership and the invalid-process table, with models of the memory, the write engine and the pipeline. An access in the first cycle after reset, and a read arriving with a write returns the written value.
+   * - ``dma_unit``
+     - data mover
+     - Random traffic on every client in its own region against reference bytes, error responses on chosen pages, a kill of one slot with its requests queued while the other slots run, and reset in mid-traffic with a read and a write in the first cycle after it. The deepest use of the outstanding burst limit is reported.
+   * - ``seg_calc_unit``
+     - segmentation
+     - Block tokens and parameters against cases computed with py3gpp's segmentation, in builds with and without the encoder and the combiner, and kills while the parameters are computed.
+   * - ``seg_chain_unit``
+     - segmentation to concatenation
+     - Jobs from the case file through segmentation, sequencer and concatenator with stand-ins for the input path and the cores, kills at five stages, and the concatenator's payload rate.
+   * - ``seg_crc_unit``
+     - CRC
+     - The CRC24A and CRC16 engines against a bit-serial reference, over lengths around whole chunks and random lengths.
+   * - ``done_arb_unit``
+     - job result merge
+     - An encode and a decode result one cycle apart with the sink held back, then random rates. Every result taken is the oldest of exactly one source, and neither source waits through two grants to the other.
+   * - ``rr_unit``
+     - input path
+     - Every block of its case set with random latency, backpressure and error flags, the hand-worked repetition cases, reset with blocks in flight and a command in the first cycle after it, and the fill times in the architecture chapter.
+   * - ``datapath_shifter``
+     - cyclic shifter
+     - Every lifting size a times 2 to the j and arbitrary sizes, with size and shift changing on every column, for each stage count.
+   * - ``datapath_cnu``
+     - minimum search and update
+     - Layers of uniform, corner, tied, first-sweep and large values against the reference arithmetic of the numerics chapter, and its worked example.
+   * - ``datapath_chan``
+     - channel memory
+     - Fill and decoder traffic on both cores against reference banks, with the combine port idle.
+   * - ``enc_core_unit``
+     - encoder core
+     - Model codewords loaded and read back in random column order with stalls and long holds on both sides, reset in mid-load, mid-encode and while a block is held, and the cycle figures in the architecture chapter.
+   * - ``encpath_unit``
+     - encode path
+     - Coded bits and block parameters against the model with random memory latency and backpressure, kills and error responses, reset in mid-traffic with a token in the first cycle after it, and the throughput cases.
+   * - ``model_check``
+     - bit-true model
+     - The model's CRCs, segmentation, rate matching, rate recovery and decoding against py3gpp, and its limited buffer, HARQ combining, accumulation order and the worked examples of the numerics chapter against values computed directly in the check.
+   * - ``code_rom_check``
+     - code table
+     - A fresh run of the generator must give the committed ``uln_code_rom_pkg`` and schedule.
 
-The requirement's corner case of an abort while HARQ write-back is in flight
-is ``tb_harq_abort``. A redundancy version starting mid-buffer is tested
-without a soft buffer in ``tb_corner_rv_mid`` and on an empty soft buffer in
-``tb_harq_rv_mid``.
+Coverage of findings
+--------------------
+
+The design review chapter names the test or run that covers each review
+finding. The requirement's corner case of an abort while HARQ write-back is
+in flight is ``tb_harq_abort``. A redundancy version starting mid-buffer is
+tested without a soft buffer in ``tb_corner_rv_mid`` and on an empty soft
+buffer in ``tb_harq_rv_mid``.
 
 Coverage
 --------
@@ -969,9 +1031,9 @@ elaboration when a master uses a higher ID.
      - a write and a read of one register together; W data ahead of its
        address, 8 reads and 4 writes open
 
-Six items of the tests above were first checked by the tests' own
-assertions only. Four now have a point, and two have none because no port
-or bound checker can see them.
+Six items of the tests above are not plain events of one unit. Four have a
+point, and two are checked by their tests alone, because no port or bound
+checker can see them.
 
 .. list-table::
    :header-rows: 1
