@@ -215,7 +215,7 @@ operands, so it proves the saturation and not the choice of operands (h = 0
 on a first transmission, x = 0 in a column not written). The ``harq_unit``
 test compares the combined values with the model. From 65 lanes a column
 takes two beats of stored bytes, which ``formal_harq_pass_beats`` covers. It
-runs under the ``formal`` target only because it took 147 s.
+runs under the ``formal`` target only because it takes 147 s.
 
 The scaling harness leaves the LLR and CSI bytes, the block context and the
 output ready free. It keeps its own copy of three stages, each loaded on the
