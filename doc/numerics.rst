@@ -64,13 +64,16 @@ In the formulas below ``sat(x, m)`` is ``min(max(x, -m), m)``.
 Segmentation and rate-matching parameters
 -----------------------------------------
 
-The base graph is taken from the descriptor. With A payload bits, the TB
-CRC is CRC24A when A is above 3,824 and CRC16 otherwise, and B = A + L.
-C, K', Zc, the set index, K and F follow TS 38.212 clause 5.2.2 with
-Kcb = 8,448 for BG1 and 3,840 for BG2 and the BG2 choice of Kb by B.
-When B' is not a multiple of C, K' is B'/C rounded up and the payload of the last block is padded with zeros before its CRC, as the py3gpp segmentation does (the TBS sizes of TS 38.214 never need this). K' includes the block CRC, so a block holds K' - 24 payload bits when C
-is above 1 and A + L bits when C is 1. The filler bits are codeword
-positions K' to K - 1. N is 66 Zc for BG1 and 50 Zc for BG2.
+The base graph is taken from the descriptor. With A payload bits, the TB CRC
+is CRC24A when A is above 3,824 and CRC16 otherwise, and B = A + L. C, K',
+Zc, the set index, K and F follow TS 38.212 clause 5.2.2 with Kcb = 8,448
+for BG1 and 3,840 for BG2 and the BG2 choice of Kb by B. When B' is not a
+multiple of C, K' is B'/C rounded up and the payload of the last block is
+padded with zeros before its CRC, as the py3gpp segmentation does (the TBS
+sizes of TS 38.214 never need this). K' includes the block CRC, so a block
+holds K' - 24 payload bits when C is above 1 and A + L bits when C is 1. The
+filler bits are codeword positions K' to K - 1. N is 66 Zc for BG1 and 50 Zc
+for BG2.
 
 Ncb is N unless the descriptor enables limited-buffer rate matching. Then
 Ncb = min(N, floor(3 TBS_LBRM / (2 C))), which is the clause 5.4.2.1 value
@@ -107,7 +110,7 @@ CSI magnitude applies only when it is above 1.0, and a CSI of exactly 1.0
 or below leaves the LLR as it is. The rounding is half away from zero.
 
 Example: x = -37, s = 0x0A0 (0.625), no CSI. v = -37 * 160 * 64 = -378,880,
-|v| + 8,192 = 387,072, shifted right by 14 gives 23, so c = -23.
+and ``|v| + 8,192`` = 387,072 shifted right by 14 gives 23, so c = -23.
 
 In CSI mode the CSI buffer holds one byte per modulation symbol. LLR t of
 the job's LLR stream (blocks concatenated, t counted from 0) belongs to
