@@ -90,9 +90,9 @@ It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys, eqy, Yices, GNU make, flock, and Python 3 with
 py3gpp 0.6.0, NumPy, SciPy and importlib_resources. `.ci/run` installs the
 Python packages in a virtual environment under `build/venv` and fails when a
-tool is missing. `make synth` and `make pnr` also need the OpenROAD flow with
-the ASAP7 platform (`FLOW_HOME`), and the gate-level runs need Icarus
-Verilog.
+tool is missing. The synthesis and layout targets also need the OpenROAD
+flow with the ASAP7 platform (`FLOW_HOME`), and the gate-level runs need
+Icarus Verilog.
 
 | Target | What it does |
 |---|---|
@@ -219,7 +219,9 @@ on the current RTL.
   fault that `chan_mem_unit` catches.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70
   minutes, and a change to any file of their hierarchy reruns them in CI.
-- `.ci/run` has been timed on 8 processors only.
+- The CI command takes 36 minutes on 8 processors, above the half hour
+  aimed at, and has not been timed on fewer processors. The instrumented
+  384-lane testbench build is its longest step.
 - CI elaborates the 32-lane build only, because the 384-lane run takes about
   15 minutes.
 - A wrong-sign channel value above 31 minus the offset in a degree-one
