@@ -776,8 +776,7 @@ then shows about a nanosecond that the flow removes at floorplan and
 placement. ``syn/report_synth.tcl`` therefore times a core netlist twice,
 as synthesized and after ``repair_design -pre_placement``, which buffers the
 unplaced netlist for fanout, slew and capacitance with no wire load and no
-sizing for timing. The second figure decides whether
-``make synth-core`` passes. OpenSTA cannot buffer, so the linked report of
+sizing for timing. The second figure decides whether ``make synth-core`` passes. OpenSTA cannot buffer, so the linked report of
 ``make synth`` times both netlists as synthesized, names the core netlist it
 linked, and quotes the core's two figures from the core report under their
 own label. The procedures shared by the three reports are in
@@ -787,10 +786,13 @@ At 128 lanes (``make synth-core SYN_CORE_LANES=128``, core RTL before the
 narrowed scheduler read queue) buffering raises the worst slack from
 +522.0 ps to +842.5 ps, both at the channel bank ports, and the worst RAM
 control pins are the APP read enable at +1,874.7 ps and the sign RAM at
-+1,872.0 ps. The control nets still fed through logic are the APP and sign
-write enable (the update valid gated by the stop, about 72 macros at 384
-lanes) and the channel bank read address and enable, which come from the
-issue decision through the next candidate into 48 macros per bank.
++1,872.0 ps. Two groups of RAM controls are driven through logic: the APP
+and sign write enable (the update valid gated by the stop, about 72 macros
+at 384 lanes), and the channel bank read address and enable, which come
+from the issue decision through the next candidate into 48 macros per bank.
+They are not registered inside the RAM wrapper, because the wrapper has no
+reset for a registered read enable and every caller would have to present
+its controls a cycle early.
 
 Layout
 ~~~~~~
@@ -800,8 +802,9 @@ wrapper ``uln_core_top`` at ``PNR_LANES`` lanes, 13 by default. Thirteen is
 the smallest lane count at which the per-edge sign RAM and the Q RAM hold
 more than 4,096 bits and are mapped to register-file macros. At 8 lanes
 both stay flip-flops and the core is larger, so the smallest core that
-keeps every RAM in a macro is placed. The flow runs on four threads (``PNR_THREADS``)
-under a 16 GB virtual memory cap, with timing-driven global placement off.
+keeps every RAM in a macro is placed. The flow runs on four threads
+(``PNR_THREADS``) under a 16 GB virtual memory cap, with timing-driven
+global placement off.
 The timing repairs after placement, after the clock tree and after global
 routing run as the flow sets them, on both corners.
 
