@@ -193,7 +193,7 @@ on the current RTL.
 - Filling a bank and running its HARQ pass in series takes 1,480 cycles at
   the top level, 4 more than half a block time. Blocks still reach the cores
   1,005 cycles apart because the pass overlaps the next fill.
-- The top without its cores (942,509 cells) is larger than a 384-lane core.
+- The top without its cores (942,509 cells) is larger than either core.
   Combining 64 lanes per beat in the HARQ pass and realigning read data once
   on the shared R channel would shrink it and are not done.
 - The HARQ pass moves the 64-byte word at a column boundary twice, which
