@@ -150,7 +150,6 @@ bind uln_top uln_job_cover #(
     .done_fire(job_done.valid && job_done.ready),
     .done_slot(job_done.slot),
     .done_status(job_done.result.status),
-    .abort_kill(u_fe.u_job_table.kill_by_abort),
     .harq_write_fire(harq_wr[0].req_valid && harq_wr[0].req_ready),
     .harq_write_slot(harq_wr[0].req_slot)
 );

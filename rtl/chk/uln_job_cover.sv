@@ -13,7 +13,6 @@ module uln_job_cover
     input logic done_fire,
     input logic [SLOT_W-1:0] done_slot,
     input logic [7:0] done_status,
-    input logic [MAX_JOB_SLOTS-1:0] abort_kill,
     input logic harq_write_fire,
     input logic [SLOT_W-1:0] harq_write_slot
 );
@@ -77,9 +76,12 @@ module uln_job_cover
   cover property (@(posedge clk) disable iff (!rst_n) fail_then_pass);
 
   // an abort of a dispatched HARQ decode before its first HARQ write request
+  // The record is taken as the witness because a killed job issues no HARQ write after its kill,
+  // so an aborted record with no write seen since dispatch had its abort ahead of any write.
   c_abort_before_harq_write :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (abort_kill & running & harq_job & ~harq_written) != '0);
+      done_fire && (done_status == ST_ABORTED) && running[done_slot] && harq_job[done_slot]
+      && !harq_written[done_slot]);
 
 endmodule
 
