@@ -45,6 +45,7 @@ class uln_tb_tests;
         if (!found) run_directed(name, found);
         if (!found) run_rules(name, found);
         if (!found) run_cover(name, found);
+        if (!found) run_spec(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -59,6 +60,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_directed.svh"
   `include "uln_tb_tests_rules.svh"
   `include "uln_tb_tests_cover.svh"
+  `include "uln_tb_tests_spec.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);
