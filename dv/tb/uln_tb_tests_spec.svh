@@ -14,6 +14,7 @@
       "spec_harq_ring_wait": test_spec_harq_ring_wait();
       "spec_abort_write_held": test_spec_abort_write_held();
       "spec_harq_wait_order": test_spec_harq_wait_order();
+      "spec_min_rings": test_spec_min_rings();
       default: found = 1'b0;
     endcase
   endtask
@@ -827,4 +828,28 @@
               first.in_region.first_read < second.in_region.first_read, $sformatf(
               "job copied second read its input at cycle %0d, the one copied first at %0d",
               second.in_region.first_read, first.in_region.first_read));
+  endtask
+
+  // rings of the smallest size hold one entry each, so every post and record waits for a wrap
+  task automatic test_spec_min_rings();
+    uln_tb_vec vec = small_vector();
+    uln_tb_job posted[$];
+    bit [31:0] value;
+
+    env.data_mem.set_stress(80, 16);
+    env.reset();
+    env.start(vec, 8'h0F, 2, 2);
+    for (int i = 0; i < 16; i++) begin
+      posted.push_back(make_job(vec, i % 4, "rings of two entries"));
+      env.post(posted[$]);
+    end
+    env.drain(400_000, "rings of two entries");
+    foreach (posted[i]) env.check(posted[i].done, $sformatf("%s not completed", posted[i].name()));
+    for (int q = 0; q < 4; q++) begin
+      env.expect_ring(q, "ULN_RING_CONS", 0);
+      env.expect_ring(q, "ULN_RING_SEQ", 4);
+    end
+    env.read_reg("ULN_REG_CPL_PROD", value);
+    env.check(value == 16 % 2, $sformatf("CPL_PROD %0d after 16 records in a ring of 2", value));
+    env.expect_reg("ULN_REG_IRQ_PENDING", 16);
   endtask
