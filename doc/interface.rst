@@ -633,14 +633,17 @@ entry leaves the table when software writes its process number to
 HARQ_INV_CLEAR, or when a first transmission (HARQ_FIRST set) on that process
 completes with status OK or TB CRC failed. A first transmission does not clear
 the entry at dispatch, so a half-written buffer never becomes readable. A HARQ
-job completing with descriptor error or unsupported status changes nothing.
+job completing with descriptor error or unsupported status changes nothing,
+and its record has HARQ_INVALID clear.
 
 When a combining job (HARQ set, HARQ_FIRST clear) is next to be dispatched
 from its ring and its process is not held, the table is checked. If the
 process is in the table the job completes with status HARQ invalid, transfers
-no data and is never dispatched. This check comes before the descriptor checks
-under Validation, so BLOCKS in its record is 0. A first transmission on such a
-process is dispatched normally.
+no data and is never dispatched. This check comes after the OPCODE check and
+before the other checks under Validation, so BLOCKS in its record is 0. A
+descriptor whose OPCODE is invalid is no HARQ job and completes as descriptor
+error whatever its HARQ bits. A first transmission on such a process is
+dispatched normally.
 
 When an entry is needed and the table is full, that job's completion waits
 while other completions go ahead, and its record is issued once software has
