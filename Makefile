@@ -15,6 +15,9 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
 	-j $(JOBS) -Irtl -Iinclude --Mdir
 
 TESTS :=
+# builds that take longest, made first by make test and make coverage; each makefile that defines
+# one adds it here
+TEST_LONG_INPUTS :=
 KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/known_failing.txt 2>/dev/null)
 
 .PHONY: all lint test elab clean
@@ -22,10 +25,10 @@ all: lint test elab
 
 include $(sort $(wildcard rtl/*/*.mk dv/*/*.mk dv/unit/*/*.mk syn/*.mk formal/*.mk))
 
-# Tests run side by side. One make first builds the inputs of every test, the 384-lane builds first
-# because they take longest, so that no two runs build the same folder at once, and each run then
-# takes them as made (-o). The case files and vectors that make test, make coverage and the mutant
-# copies share are made under a lock beside it.
+# Tests run side by side. One make first builds the inputs of every test, those in TEST_LONG_INPUTS
+# first, so that no two runs build the same folder at once, and each run then takes them as made
+# (-o). The case files and vectors that make test, make coverage and the mutant copies share are
+# made under a lock beside it.
 TEST_SHARED = vectors model-cases encode-cases harq-cases $(TB_TPUT_VECTORS)
 TEST_SHARED_LOCK := $(BUILD)/shared.lock
 TEST_RESULTS := $(BUILD)/results
@@ -49,15 +52,15 @@ endef
 # $(1) results folder, $(2) tests, $(3) make arguments of every build and run, $(4) label of the
 # verdict lines
 define test_runs
-	@rm -rf $(1); mkdir -p $(1); touch $(1)/inputs.txt $(1)/order.txt
+	@rm -rf $(1); mkdir -p $(1); touch $(1)/inputs.txt $(1)/long.txt $(1)/order.txt
 	@$(MAKE) --no-print-directory -pq $(3) $(addprefix run-,$(2)) 2>/dev/null \
 	  | awk -v tests="$(strip $(2))" -v shared="$(strip $(TEST_SHARED))" -v inputs=$(1)/inputs.txt \
-	    -v order=$(1)/order.txt -f scripts/test_inputs.awk; true
+	    -v long=$(1)/long.txt -v order=$(1)/order.txt -f scripts/test_inputs.awk; true
 	@{ flock $(TEST_SHARED_LOCK) $(MAKE) --no-print-directory $(TEST_SHARED) > $(1)/shared.log 2>&1 \
 	  || echo "shared test inputs failed, see $(1)/shared.log"; } & \
 	if [ -s $(1)/inputs.txt ]; then \
 	  $(MAKE) --no-print-directory -k $(3) JOBS=$(TEST_BUILD_JOBS) $(addprefix -o ,$(TEST_SHARED)) \
-	    $$(grep 384 $(1)/inputs.txt | sort -u) $$(grep -v 384 $(1)/inputs.txt | sort -u) > $(1)/inputs.log 2>&1 \
+	    $$(cat $(1)/long.txt) $$(sort -u $(1)/inputs.txt | grep -vxF -f $(1)/long.txt) > $(1)/inputs.log 2>&1 \
 	  || echo "some test inputs did not build, see $(1)/inputs.log"; fi; \
 	wait
 	@$(MAKE) --no-print-directory -k TEST_DIR=$(1) TEST_ARGS="$(3)" TEST_LABEL="$(4)" \

@@ -59,6 +59,8 @@ $(TB_SMALL): $(TB_DEPS)
 $(TB_LARGE): $(TB_DEPS)
 	$(call tb_build,384,$(TB_LARGE_JOBS))
 
+TEST_LONG_INPUTS += $(TB_LARGE)
+
 $(TB_BARE_SMALL): TB_PARAMS := $(TB_BARE_PARAMS)
 $(TB_BARE_SMALL): $(TB_DEPS)
 	$(call tb_build,32,$(TB_SMALL_JOBS))

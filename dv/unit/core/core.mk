@@ -29,6 +29,8 @@ $(BUILD)/core_lanes32/Vtb_core: $(CORE_DEPS)
 $(BUILD)/core_bg1_z384/Vtb_core: $(CORE_DEPS)
 	$(call core_tb_build,384)
 
+TEST_LONG_INPUTS += $(BUILD)/core_bg1_z384/Vtb_core
+
 # $(1) test, $(2) plusargs
 define core_tb_run
 	@$(BUILD)/$(1)/Vtb_core +verilator+seed+1 $(2) > $(BUILD)/$(1)/sim.log 2>&1; status=$$?; \
