@@ -1,7 +1,19 @@
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD := $(BUILD)/coverage
 COV_EXCLUDE := dv/coverage/exclude.txt
+COV_INSTRUMENT := $(BUILD)/instrument.vlt
 COV_TARGET := 90
+
+# the whole-file patterns of the exclusion list, as verilator configuration for the instrumented
+# builds; the file is replaced only when its text changes, so that a new line range in the list
+# does not rebuild them
+$(COV_INSTRUMENT): $(COV_EXCLUDE)
+	@mkdir -p $(dir $@)
+	@awk 'BEGIN { print "// generated from $(COV_EXCLUDE) by dv/coverage/coverage.mk"; print "`verilator_config" } \
+	  /^[^#[:space:]]/ && $$1 !~ /[:@]/ { print "coverage_off -file \"" ($$1 ~ /^\*/ ? "" : "*") $$1 "\"" }' \
+	  $< > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
 # units whose own line and branch figures must each reach the target
 COV_UNITS := fe,dma,seg,rr,harq,core,enc
 

@@ -3,7 +3,7 @@ TB_SOURCES := $(addprefix $(TB_DIR)/,uln_tb_pkg.sv uln_tb_axi_if.sv uln_tb_axil_
 	uln_tb_axi_mem.sv uln_tb_axi_chk.sv uln_tb_axil_chk.sv uln_tb_bind.sv uln_tb_top.sv uln_tb_dpi.c \
 	uln_tb_cover.sv uln_tb_cover_bind.sv)
 TB_DEPS = $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c include/*.h rtl/*.f rtl/*/*.f \
-	rtl/*.sv rtl/*/*.sv rtl/core/*.txt) $(if $(COVERAGE),dv/coverage/instrument.vlt)
+	rtl/*.sv rtl/*/*.sv rtl/core/*.txt) $(if $(COVERAGE),$(COV_INSTRUMENT))
 
 # design checkers whose bind targets are part of the top file list
 TB_CHECKERS ?= $(wildcard rtl/chk/*_chk.f)
@@ -27,7 +27,7 @@ TB_BULK := $(BUILD)/model/vectors
 # builds a BUILD folder of their own, because make does not rebuild a binary when only flags change.
 # The files that the coverage figures leave out whole carry no line or branch counters, which keeps
 # their cover properties.
-TB_COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user dv/coverage/instrument.vlt)
+TB_COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(COV_INSTRUMENT))
 
 # the slow-path code (constructors, coverage point tables, settle) runs once, so it is compiled
 # without optimization, which takes much of the build time off an instrumented build
