@@ -6,7 +6,8 @@ BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
-JOBS ?= $(shell nproc)
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
 
 export TMPDIR ?= /tmp
 
@@ -42,8 +43,8 @@ TEST_WITH_COVERAGE = $(and $(filter test,$(MAKECMDGOALS)),$(filter coverage,$(MA
 TEST_TOP = $(filter tb_%,$(TEST_LIST))
 TEST_OWN = $(if $(TEST_WITH_COVERAGE),$(filter-out $(TEST_TOP),$(TEST_LIST)),$(TEST_LIST))
 
-# the builds of one phase share the processors, so each verilator build gets two compile jobs
-TEST_BUILD_JOBS ?= 2
+# the builds of one phase share the processors, so each verilator build gets up to two compile jobs
+TEST_BUILD_JOBS ?= $(if $(filter 1,$(NPROC)),1,2)
 
 define test_shared
 	@mkdir -p $(BUILD); flock $(TEST_SHARED_LOCK) $(MAKE) --no-print-directory $(TEST_SHARED)

@@ -35,18 +35,23 @@ TB_OPT_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 
 # The testbench builds are compiled by jobs of their own outside make's job server, where
 # verilator's make would take one slot at a time behind shorter work that no test waits for. The
-# 384-lane build, the longest step of make test and make coverage, is compiled in four parts.
-TB_SMALL_JOBS ?= 2
-TB_LARGE_JOBS ?= 4
+# 384-lane build, the longest step of make test and make coverage, is split in four compile units
+# and the 32-lane builds in two on every machine. Below 4 processors each build compiles with one
+# job in the slot its recipe holds, so the 384-lane build keeps a processor to itself and the other
+# work fills the rest.
+TB_SMALL_UNITS := 2
+TB_LARGE_UNITS := 4
+TB_SMALL_JOBS ?= $(if $(filter 1 2 3 4 5 6 7,$(NPROC)),1,2)
+TB_LARGE_JOBS ?= $(if $(filter 1 2 3,$(NPROC)),1,$(if $(filter 4 5 6 7,$(NPROC)),2,4))
 
 TB_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
 TB_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
 TB_BARE_SMALL := $(BUILD)/tb_bare_lanes32/Vuln_tb_top
 
-# $(1) lanes, $(2) compile jobs
+# $(1) lanes, $(2) compile jobs, $(3) compile units
 define tb_build
 	@mkdir -p $(dir $@)
-	env -u MAKEFLAGS $(VERILATOR) $(VFLAGS) $(dir $@) --build-jobs $(2) --output-groups $(2) \
+	env -u MAKEFLAGS $(VERILATOR) $(VFLAGS) $(dir $@) --build-jobs $(2) --output-groups $(3) \
 		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include $(TB_OPT_FLAGS) $(TB_DIR)/uln_tb.vlt \
 		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
 		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) $(TB_COVERAGE_FLAGS) > $(dir $@)build.log 2>&1 \
@@ -54,16 +59,16 @@ define tb_build
 endef
 
 $(TB_SMALL): $(TB_DEPS)
-	$(call tb_build,32,$(TB_SMALL_JOBS))
+	$(call tb_build,32,$(TB_SMALL_JOBS),$(TB_SMALL_UNITS))
 
 $(TB_LARGE): $(TB_DEPS)
-	$(call tb_build,384,$(TB_LARGE_JOBS))
+	$(call tb_build,384,$(TB_LARGE_JOBS),$(TB_LARGE_UNITS))
 
 TEST_LONG_INPUTS += $(TB_LARGE)
 
 $(TB_BARE_SMALL): TB_PARAMS := $(TB_BARE_PARAMS)
 $(TB_BARE_SMALL): $(TB_DEPS)
-	$(call tb_build,32,$(TB_SMALL_JOBS))
+	$(call tb_build,32,$(TB_SMALL_JOBS),$(TB_SMALL_UNITS))
 
 .PHONY: tb-build
 tb-build: $(TB_SMALL) $(TB_LARGE)
