@@ -11,6 +11,17 @@ JOBS ?= $(NPROC)
 
 export TMPDIR ?= /tmp
 
+# Verilator's makefiles compile through OBJCACHE. Every build compiles the same runtime again, and
+# a mutant copy mostly the same model files, so one cache in the top build folder serves them all.
+# The base folder makes the include paths of the copies relative, and the sloppiness lets ccache
+# take files that read verilator's precompiled headers.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 # common verilator options for simulation builds
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	-j $(JOBS) -Irtl -Iinclude --Mdir
