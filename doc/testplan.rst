@@ -254,6 +254,67 @@ transmission with RV 2 and RV 3), 5 (saturated), 6 (limited buffer), 7
 (maximum filler), 8 (Zc 2), 10 and 11 (ownership), 40 (three blocks). In
 pairs 1, 2 and 7 the first transmission fails and the combination passes.
 
+Builds and jobs of make test and make coverage
+----------------------------------------------
+
+CI names ``test`` and ``coverage`` in one make command. Each top-level
+testbench is then built once, instrumented, in ``build/coverage``, and every
+top-level test runs there only. ``make test`` builds and runs the unit tests
+in ``build`` and reads the top-level verdicts from ``build/coverage/runs``.
+When ``formal`` is a goal as well, the proofs run under it alone. Run on its
+own, ``make test`` builds the plain testbenches in ``build`` and runs every
+test itself.
+
+Each of the two targets works in two phases. One make first builds the
+inputs of all the target's tests, and the runs start when every input is
+built, so that no two runs build one folder at once. The builds listed in
+``TEST_LONG_INPUTS`` are started first. The 384-lane testbench
+(``dv/tb/tb.mk``) and the 384-lane core unit test (``dv/unit/core/core.mk``)
+are listed, each by the makefile that defines it. Tests that use a listed
+build run first. The case files and model vectors that the tests, the
+coverage runs and the mutant copies share are made once, under the lock
+``build/shared.lock``.
+
+A Verilator build splits into verilation and the C++ compile, whose jobs
+are set as follows (N is the number of processors).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Jobs of
+   * - ``JOBS``
+     - N
+     - a build made outside the two phases
+   * - ``TEST_BUILD_JOBS``
+     - 2, or 1 when N is 1
+     - each build of the input phase except the testbenches, taken from
+       make's job server
+   * - ``TB_LARGE_JOBS``
+     - 4 from N = 8, 2 from N = 4, else 1
+     - the 384-lane testbench compile, outside the job server
+   * - ``TB_SMALL_JOBS``
+     - 2 from N = 8, else 1
+     - each 32-lane testbench compile, outside the job server
+
+The testbench compiles run outside the job server because Verilator's own
+make would otherwise take one slot at a time behind shorter work that no
+test waits for. Their C++ is always split into the same compile units
+(``--output-groups``), four at 384 lanes and two at 32 lanes, so the code
+compiled and its processor time are the same on every machine and only the
+number of units compiled at once changes. On two processors each testbench
+compiles one unit at a time in the slot its recipe holds. The 384-lane
+build, the longest chain of a CI run, then keeps one processor while the
+other work fills the second.
+
+When ``ccache`` is installed, Verilator's makefiles compile through it
+(``OBJCACHE``). One cache in ``build/ccache`` serves every build of the
+command and the mutant copies, which compile the Verilator runtime again
+for every build and the files of every module that a mutation leaves
+unchanged. Paths under the top folder are hashed as relative paths, so a
+copy of the tree hits the same entries. ``.ci/run`` installs ``ccache``.
+
 Tests
 -----
 
