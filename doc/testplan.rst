@@ -289,8 +289,7 @@ are set as follows (N is the number of processors).
      - a build made outside the two phases
    * - ``TEST_BUILD_JOBS``
      - 2, or 1 when N is 1
-     - each build of the input phase except the testbenches, taken from
-       make's job server
+     - each build of the input phase except the testbenches
    * - ``TB_LARGE_JOBS``
      - 4 from N = 8, 2 from N = 4, else 1
      - the 384-lane testbench compile, outside the job server
@@ -309,11 +308,12 @@ build, the longest chain of a CI run, then keeps one processor while the
 other work fills the second.
 
 When ``ccache`` is installed, Verilator's makefiles compile through it
-(``OBJCACHE``). One cache in ``build/ccache`` serves every build of the
-command and the mutant copies, which compile the Verilator runtime again
-for every build and the files of every module that a mutation leaves
-unchanged. Paths under the top folder are hashed as relative paths, so a
-copy of the tree hits the same entries. ``.ci/run`` installs ``ccache``.
+(``OBJCACHE``), with one cache in ``build/ccache`` for the whole command.
+Builds with the same compiler flags then share the compiled Verilator
+runtime, and a mutant copy can share every file whose C++ the mutation
+leaves unchanged. Paths under the top folder are hashed as relative paths
+(``CCACHE_BASEDIR``), so that a copy of the tree finds the same entries.
+``.ci/run`` installs ``ccache``.
 
 Tests
 -----
