@@ -41,6 +41,8 @@ module uln_formal_cnu_upd
       .in_idx(in_idx),
       .in_parity(in_parity),
       .in_tag(in_tag),
+      .early_valid(),
+      .early_tag(),
       .out_valid(out_valid),
       .out_app(out_app),
       .out_r_sign(out_r_sign),

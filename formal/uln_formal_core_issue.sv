@@ -17,8 +17,8 @@ module uln_formal_core_issue
     input logic [LANES-1:0][SOFT_W-1:0] chan_rd_data,
     input logic [LANES-1:0] sign_rd_data,
     input logic [LANES-1:0][CM_W-2:0] cm_rd_data,
-    input logic wr_valid,
-    input logic [COL_W-1:0] wr_col,
+    input logic wr_early_valid,
+    input logic [COL_W-1:0] wr_early_col,
     input logic [EDGE_W-1:0] wr_edge,
     input logic [LANES-1:0][APP_W-1:0] wr_app,
     input logic [LANES-1:0] wr_sign,
@@ -29,8 +29,12 @@ module uln_formal_core_issue
 
   localparam int unsigned COUNT_W = 8;
 
+  logic wr_valid;
+  logic [COL_W-1:0] wr_col;
+
   logic in_ready;
   logic chan_rd_en;
+  logic chan_rd_take;
   logic [COL_W-1:0] chan_rd_col;
   logic chan_rd_written;
   logic [N_W-1:0] chan_rd_lo;
@@ -111,16 +115,32 @@ module uln_formal_core_issue
   );
 
   // app memory as the core builds it, cut down to the columns in use
+  // The memory takes its write enable and address a cycle ahead, and the issue sees the same write
+  // registered, as in the core.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid <= 1'b0;
+    end else begin
+      wr_valid <= wr_early_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_col <= wr_early_col;
+  end
+
   uln_ram_1r1w #(
-      .WIDTH(LANES * APP_W),
-      .DEPTH(COLS_USED)
+      .WIDTH (LANES * APP_W),
+      .DEPTH (COLS_USED),
+      .WR_REG(1'b1)
   ) u_app_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .rd_en(app_rd_en),
       .rd_addr(app_rd_col[COL_SEL_W-1:0]),
       .rd_data(app_rd_data),
-      .wr_en(wr_valid),
-      .wr_addr(wr_col[COL_SEL_W-1:0]),
+      .wr_en(wr_early_valid),
+      .wr_addr(wr_early_col[COL_SEL_W-1:0]),
       .wr_data(wr_app)
   );
 

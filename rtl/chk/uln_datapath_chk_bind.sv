@@ -60,6 +60,8 @@ bind uln_cnu_upd uln_datapath_chk_cnu_upd #(
     .in_idx(in_idx),
     .in_parity(in_parity),
     .in_tag(in_tag),
+    .early_valid(early_valid),
+    .early_tag(early_tag),
     .out_valid(out_valid),
     .out_app(out_app),
     .out_r_sign(out_r_sign),

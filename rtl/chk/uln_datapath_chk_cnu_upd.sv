@@ -16,6 +16,8 @@ module uln_datapath_chk_cnu_upd
     input logic [LANES-1:0][RANK_W-1:0] in_idx,
     input logic [LANES-1:0] in_parity,
     input logic [TAG_W-1:0] in_tag,
+    input logic early_valid,
+    input logic [TAG_W-1:0] early_tag,
     input logic out_valid,
     input logic [LANES-1:0][APP_W-1:0] out_app,
     input logic [LANES-1:0] out_r_sign,
@@ -86,6 +88,14 @@ module uln_datapath_chk_cnu_upd
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_tag == tag_pipe[UPD_LATENCY-1]);
+
+  a_early_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_valid == valid_pipe[UPD_LATENCY-2]);
+
+  a_early_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_valid |-> early_tag == tag_pipe[UPD_LATENCY-2]);
 
   a_r_sign :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,6 +16,8 @@ module uln_cnu_upd
     input logic [LANES-1:0][RANK_W-1:0] in_idx,
     input logic [LANES-1:0] in_parity,
     input logic [TAG_W-1:0] in_tag,
+    output logic early_valid,
+    output logic [TAG_W-1:0] early_tag,
     output logic out_valid,
     output logic [LANES-1:0][APP_W-1:0] out_app,
     output logic [LANES-1:0] out_r_sign,
@@ -121,6 +123,15 @@ module uln_cnu_upd
         out_pipe[step] <= word_in;
       end
     end
+  end
+
+  // the word that leaves next cycle, for memories that take their write controls early
+  if (UPD_LATENCY == 2) begin : g_early_add
+    assign early_valid = select_valid;
+    assign early_tag   = select_tag;
+  end else begin : g_early_pipe
+    assign early_valid = out_valid_pipe[UPD_LATENCY-3];
+    assign early_tag   = out_pipe[UPD_LATENCY-3].tag;
   end
 
   assign out_valid = out_valid_pipe[UPD_LATENCY-2];

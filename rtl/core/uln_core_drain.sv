@@ -31,6 +31,8 @@ module uln_core_drain
     output logic [Q_SLOT_W-1:0] slot_free,
     output logic credit_return,
 
+    output logic early_valid,
+    output upd_tag_t early_tag,
     output logic out_valid,
     output upd_tag_t out_tag,
     output logic [LANES-1:0][APP_W-1:0] out_app,
@@ -298,6 +300,8 @@ module uln_core_drain
       .in_idx(upd_res.idx),
       .in_parity(upd_res.parity),
       .in_tag(upd_tag),
+      .early_valid(early_valid),
+      .early_tag(early_tag),
       .out_valid(out_valid),
       .out_app(out_app),
       .out_r_sign(out_r_sign),

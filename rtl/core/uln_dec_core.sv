@@ -111,8 +111,15 @@ module uln_dec_core
   logic [LANES-1:0] upd_r_sign;
   logic [LANES-1:0] upd_hd;
   logic [LANES-1:0] upd_old_hd;
+  logic upd_early_valid;
+  // only the column and edge of the next write are taken early
+  /* verilator lint_off UNUSEDSIGNAL */
+  upd_tag_t upd_early_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic wr_early;
   logic wr_en;
   logic stop;
+  logic stop_next;
   logic attempt_end;
   logic syndrome_ok;
   logic [ITER_W-1:0] iterations;
@@ -447,29 +454,33 @@ module uln_dec_core
 
   // app memory, stored rotated by the shift of the layer that wrote each column last
   uln_ram_1r1w #(
-      .WIDTH(LANES * APP_W),
-      .DEPTH(MAX_COLS)
+      .WIDTH (LANES * APP_W),
+      .DEPTH (MAX_COLS),
+      .WR_REG(1'b1)
   ) u_app_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .rd_en(issue_app_rd_en || unload_app_rd_en),
       .rd_addr(unload_app_rd_en ? unload_app_rd_col : issue_app_rd_col),
       .rd_data(app_rd_data),
-      .wr_en(wr_en),
-      .wr_addr(upd_tag.col),
+      .wr_en(wr_early),
+      .wr_addr(upd_early_tag.col),
       .wr_data(upd_app)
   );
 
   // check messages: signs per edge, minima per layer
   uln_ram_1r1w #(
-      .WIDTH(LANES),
-      .DEPTH(MAX_EDGES)
+      .WIDTH (LANES),
+      .DEPTH (MAX_EDGES),
+      .WR_REG(1'b1)
   ) u_sign_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .rd_en(sign_rd_en),
       .rd_addr(sign_rd_edge),
       .rd_data(sign_rd_data),
-      .wr_en(wr_en),
-      .wr_addr(upd_tag.edge_id),
+      .wr_en(wr_early),
+      .wr_addr(upd_early_tag.edge_id),
       .wr_data(upd_r_sign)
   );
 
@@ -611,6 +622,8 @@ module uln_dec_core
       .slot_free_valid(slot_free_valid),
       .slot_free(slot_free),
       .credit_return(credit_return),
+      .early_valid(upd_early_valid),
+      .early_tag(upd_early_tag),
       .out_valid(upd_valid),
       .out_tag(upd_tag),
       .out_app(upd_app),
@@ -620,7 +633,17 @@ module uln_dec_core
   );
 
   // no write once the block has stopped
-  assign wr_en = upd_valid && !stop;
+  // The app and sign memories take the write enable a cycle ahead from the stop's next value, and
+  // wr_en is the same decision registered, which keeps the stop off the macro enable pins.
+  assign wr_early = upd_early_valid && !stop_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_en <= 1'b0;
+    end else begin
+      wr_en <= wr_early;
+    end
+  end
 
   uln_term #(
       .LANES(LANES)
@@ -636,6 +659,7 @@ module uln_dec_core
       .wr_hd(upd_hd),
       .wr_old_hd(upd_old_hd),
       .stop(stop),
+      .stop_next(stop_next),
       .attempt_end(attempt_end),
       .syndrome_ok(syndrome_ok),
       .iterations(iterations)

@@ -20,6 +20,7 @@ module uln_term
     input logic [LANES-1:0] wr_old_hd,
 
     output logic stop,
+    output logic stop_next,
     output logic attempt_end,
     output logic syndrome_ok,
     output logic [ITER_W-1:0] iterations
@@ -70,18 +71,35 @@ module uln_term
     end
   end
 
-  // the stop is registered in the cycle after the layer's last write, which is the earliest
-  // cycle the next layer can write, and blocks that write
+  // The stop is registered in the cycle after the layer's last write, which is the earliest
+  // cycle the next layer can write, and blocks that write. Its next value is given out as well,
+  // because the memories register their write enables.
+  always_comb begin
+    if (start) begin
+      stop_next = 1'b0;
+    end else if (layer_done && !stop) begin
+      stop_next = early_term_en && (count_next >= target);
+    end else begin
+      stop_next = stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop <= 1'b0;
+    end else begin
+      stop <= stop_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       count <= '0;
-      stop <= 1'b0;
       attempt_end <= 1'b0;
       iterations <= '0;
     end else if (layer_done && !stop) begin
       count <= count_next;
       iterations <= wr_tag.sweep;
-      stop <= early_term_en && (count_next >= target);
       attempt_end <= wr_tag.attempt_last || (early_term_en && (count_next >= target));
     end
   end

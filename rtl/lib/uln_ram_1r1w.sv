@@ -1,9 +1,14 @@
 module uln_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
+    parameter  bit          WR_REG = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
+    // only the registered write controls are reset, so without WR_REG this input may stay open
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n = 1'b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic rd_en,
     input logic [ADDR_W-1:0] rd_addr,
     output logic [WIDTH-1:0] rd_data,
@@ -18,12 +23,35 @@ module uln_ram_1r1w #(
   localparam bit USE_MACROS = 1'b0;
 `endif
 
+  // write controls
+  // With WR_REG set, wr_en and wr_addr are given a cycle ahead of wr_data and held in flops here,
+  // so that every macro write enable and address pin is driven straight from a flop.
+  logic write;
+  logic [ADDR_W-1:0] write_addr;
+
+  if (WR_REG) begin : g_wr_reg
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write <= 1'b0;
+      end else begin
+        write <= wr_en;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      write_addr <= wr_addr;
+    end
+  end else begin : g_wr_direct
+    assign write = wr_en;
+    assign write_addr = wr_addr;
+  end
+
   if (!USE_MACROS) begin : g_array
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
+      if (write) begin
+        mem[write_addr] <= wr_data;
       end
     end
 
@@ -55,7 +83,7 @@ module uln_ram_1r1w #(
     logic [COLS*MACRO_WIDTH-1:0] rd_word[ROWS];
 
     assign rd_full = FULL_ADDR_W'(rd_addr);
-    assign wr_full = FULL_ADDR_W'(wr_addr);
+    assign wr_full = FULL_ADDR_W'(write_addr);
     assign wr_word = (COLS * MACRO_WIDTH)'(wr_data);
 
     always_ff @(posedge clk) begin
@@ -71,7 +99,23 @@ module uln_ram_1r1w #(
       logic row_wr_en;
 
       assign row_rd_en = rd_en && (rd_full[FULL_ADDR_W-1:MACRO_ADDR_W] == ROW_W'(row));
-      assign row_wr_en = wr_en && (wr_full[FULL_ADDR_W-1:MACRO_ADDR_W] == ROW_W'(row));
+
+      // the row select of a registered write is decoded ahead of its flop
+      if (WR_REG) begin : g_wr_row_reg
+        logic [FULL_ADDR_W-1:0] early_full;
+
+        assign early_full = FULL_ADDR_W'(wr_addr);
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            row_wr_en <= 1'b0;
+          end else begin
+            row_wr_en <= wr_en && (early_full[FULL_ADDR_W-1:MACRO_ADDR_W] == ROW_W'(row));
+          end
+        end
+      end else begin : g_wr_row_direct
+        assign row_wr_en = write && (wr_full[FULL_ADDR_W-1:MACRO_ADDR_W] == ROW_W'(row));
+      end
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (MACRO_DEPTH == 32) begin : g_32x46

@@ -320,6 +320,8 @@ module datapath_cnu_bench
         .in_idx(upd_idx),
         .in_parity(upd_parity),
         .in_tag(upd_tag),
+        .early_valid(),
+        .early_tag(),
         .out_valid(out_valid),
         .out_app(out_app),
         .out_r_sign(out_r_sign),
