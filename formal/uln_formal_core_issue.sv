@@ -75,6 +75,7 @@ module uln_formal_core_issue
       .in_entry(in_entry),
       .in_ready(in_ready),
       .chan_rd_en(chan_rd_en),
+      .chan_rd_take(chan_rd_take),
       .chan_rd_col(chan_rd_col),
       .chan_rd_written(chan_rd_written),
       .chan_rd_lo(chan_rd_lo),

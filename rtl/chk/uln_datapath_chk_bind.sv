@@ -95,6 +95,7 @@ bind uln_chan_mem uln_datapath_chk_chan #(
     .comb_wq_valid(comb_wq_valid),
     .comb_wq_bank(comb_wq_bank),
     .rd_en(rd_en),
+    .rd_take(rd_take),
     .rd_bank(rd_bank),
     .rd_col(rd_col),
     .rd_written(rd_written),

@@ -26,6 +26,7 @@ module uln_datapath_chk_chan
     input logic comb_wq_valid,
     input logic comb_wq_bank,
     input logic rd_en,
+    input logic rd_take,
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
     input logic rd_written,
@@ -142,7 +143,7 @@ module uln_datapath_chk_chan
     if (!rst_n) begin
       rd_valid_pipe <= '0;
     end else begin
-      rd_valid_pipe <= (CHAN_LATENCY)'({rd_valid_pipe, rd_en});
+      rd_valid_pipe <= (CHAN_LATENCY)'({rd_valid_pipe, rd_en && rd_take});
     end
   end
 
@@ -174,5 +175,10 @@ module uln_datapath_chk_chan
   a_rd_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid_pipe[CHAN_LATENCY-1] |-> &rd_lane_ok);
+
+  // a read that is not taken leaves the decoder word as it was
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rd_valid_pipe[CHAN_LATENCY-1] |-> $stable(rd_data));
 
 endmodule

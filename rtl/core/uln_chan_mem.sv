@@ -12,6 +12,7 @@ module uln_chan_mem
     uln_chan_fill_if.mem comb,
 
     input logic rd_en,
+    input logic rd_take,
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
     input logic rd_written,
@@ -182,7 +183,7 @@ module uln_chan_mem
     if (!rst_n) begin
       dec_pending <= 1'b0;
     end else begin
-      dec_pending <= rd_en;
+      dec_pending <= rd_en && rd_take;
     end
   end
 

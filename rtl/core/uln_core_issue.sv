@@ -16,6 +16,7 @@ module uln_core_issue
     output logic in_ready,
 
     output logic chan_rd_en,
+    output logic chan_rd_take,
     output logic [COL_W-1:0] chan_rd_col,
     output logic chan_rd_written,
     output logic [N_W-1:0] chan_rd_lo,
@@ -69,14 +70,12 @@ module uln_core_issue
   localparam int unsigned DELAY = SHIFTER_STAGES - 1;
 
   read_entry_t pre;
-  read_entry_t cand;
-  // only the channel read fields of the next candidate are used
+  // the channel read fields are used only while the entry waits behind the candidate
   /* verilator lint_off UNUSEDSIGNAL */
-  read_entry_t next_cand;
+  read_entry_t cand;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pre_valid;
   logic cand_valid;
-  logic next_cand_valid;
   logic cand_load;
   logic fire;
   logic issue;
@@ -112,8 +111,6 @@ module uln_core_issue
     end
   end
   assign in_ready = !pre_valid || cand_load;
-  assign next_cand = cand_load ? pre : cand;
-  assign next_cand_valid = cand_load ? pre_valid : cand_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -138,13 +135,16 @@ module uln_core_issue
     end
   end
 
-  // the channel bank is read a cycle ahead for whatever will be the candidate next cycle,
-  // so its data meets the APP read of the same column
-  assign chan_rd_en = next_cand_valid && !next_cand.use_app;
-  assign chan_rd_col = next_cand.col;
-  assign chan_rd_written = next_cand.written;
-  assign chan_rd_lo = N_W'(next_cand.fill_lo);
-  assign chan_rd_hi = N_W'(next_cand.fill_hi);
+  // The channel bank is read a cycle ahead, so that its data meets the APP read of the same
+  // column. The entry behind the candidate is read in every cycle, and the word is taken only when
+  // that entry moves up, because the issue decision is too late for the bank enables at 384 lanes.
+  // A candidate that waits keeps the word taken when it moved up.
+  assign chan_rd_en = pre_valid && !pre.use_app;
+  assign chan_rd_take = cand_load;
+  assign chan_rd_col = pre.col;
+  assign chan_rd_written = pre.written;
+  assign chan_rd_lo = N_W'(pre.fill_lo);
+  assign chan_rd_hi = N_W'(pre.fill_hi);
 
   // scoreboard
   always_ff @(posedge clk) begin

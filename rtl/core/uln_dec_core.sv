@@ -64,6 +64,7 @@ module uln_dec_core
   read_entry_t sched_entry;
   logic sched_ready;
   logic chan_rd_en;
+  logic chan_rd_take;
   logic [COL_W-1:0] chan_rd_col;
   logic chan_rd_written;
   logic [N_W-1:0] chan_rd_lo;
@@ -366,6 +367,7 @@ module uln_dec_core
       .fill(fill),
       .comb(comb),
       .rd_en(chan_rd_en),
+      .rd_take(chan_rd_take),
       .rd_bank(bank),
       .rd_col(chan_rd_col),
       .rd_written(chan_rd_written),
@@ -413,6 +415,7 @@ module uln_dec_core
       .in_entry(sched_entry),
       .in_ready(sched_ready),
       .chan_rd_en(chan_rd_en),
+      .chan_rd_take(chan_rd_take),
       .chan_rd_col(chan_rd_col),
       .chan_rd_written(chan_rd_written),
       .chan_rd_lo(chan_rd_lo),

@@ -61,6 +61,7 @@ module chan_mem_bench
 
   // decoder read port of each core
   logic dec_rd_en[CORES];
+  logic dec_rd_take[CORES];
   logic dec_rd_bank[CORES];
   logic [COL_W-1:0] dec_rd_col[CORES];
   logic dec_rd_written[CORES];
@@ -107,6 +108,7 @@ module chan_mem_bench
         .fill(fill.mem),
         .comb(comb.mem),
         .rd_en(dec_rd_en[core]),
+        .rd_take(dec_rd_take[core]),
         .rd_bank(dec_rd_bank[core]),
         .rd_col(dec_rd_col[core]),
         .rd_written(dec_rd_written[core]),
@@ -150,6 +152,9 @@ module chan_mem_bench
   int unsigned load_checked[PORTS];
   int unsigned decoder_reads[CORES];
   int unsigned decoder_checked[CORES];
+  int unsigned decoder_dropped[CORES];
+  int unsigned decoder_holds_checked;
+  column_t dec_last_data[CORES];
   int unsigned decoder_lanes_checked;
   int unsigned idle_checked;
 
@@ -185,6 +190,7 @@ module chan_mem_bench
       end
       for (int core = 0; core < CORES; core++) begin
         decoder_expected[core].delete();
+        dec_last_data[core] = dec_rd_data[core];
       end
       // bank contents after a reset are not specified
       forget_banks();
@@ -225,6 +231,13 @@ module chan_mem_bench
       end
 
       for (int core = 0; core < CORES; core++) begin
+        if (decoder_expected[core].size() == 0 || decoder_expected[core][0].due != cycle) begin
+          if (dec_rd_data[core] !== dec_last_data[core]) begin
+            report($sformatf("core %0d decoder word changed without a taken read", core));
+          end
+          decoder_holds_checked++;
+        end
+        dec_last_data[core] = dec_rd_data[core];
         if (decoder_expected[core].size() != 0 && decoder_expected[core][0].due == cycle) begin
           item = decoder_expected[core].pop_front();
           for (int lane = 0; lane < LANES; lane++) begin
@@ -259,7 +272,10 @@ module chan_mem_bench
       end
 
       for (int core = 0; core < CORES; core++) begin
-        if (dec_rd_en[core]) begin
+        if (dec_rd_en[core] && !dec_rd_take[core]) begin
+          decoder_dropped[core]++;
+        end
+        if (dec_rd_en[core] && dec_rd_take[core]) begin
           bank = int'(dec_rd_bank[core]);
           col = int'(dec_rd_col[core]);
           item.due = cycle + chan_latency(core);
@@ -384,6 +400,7 @@ module chan_mem_bench
       high = keep;
     end
     dec_rd_en[core] <= 1'b1;
+    dec_rd_take[core] <= ($urandom_range(3) != 0);
     dec_rd_bank[core] <= 1'(bank);
     dec_rd_col[core] <= COL_W'(col);
     dec_rd_written[core] <= written;
@@ -800,6 +817,8 @@ module chan_mem_bench
     $display("  decoders: %0d reads, %0d checked, %0d lanes checked",
              decoder_reads[0] + decoder_reads[1], decoder_checked[0] + decoder_checked[1],
              decoder_lanes_checked);
+    $display("  decoders: %0d reads not taken, %0d cycles checked for a held word",
+             decoder_dropped[0] + decoder_dropped[1], decoder_holds_checked);
     $display("  %0d load-port returns checked for zero, %0d bank handovers", idle_checked,
              handovers);
   endfunction
@@ -821,6 +840,7 @@ module chan_mem_bench
     errors = 0;
     handovers = 0;
     decoder_lanes_checked = 0;
+    decoder_holds_checked = 0;
     idle_checked = 0;
     for (int port = 0; port < PORTS; port++) begin
       port_core[port] = 1'b0;
@@ -839,6 +859,7 @@ module chan_mem_bench
     end
     for (int core = 0; core < CORES; core++) begin
       dec_rd_en[core] = 1'b0;
+      dec_rd_take[core] = 1'b0;
       dec_rd_bank[core] = 1'b0;
       dec_rd_col[core] = '0;
       dec_rd_written[core] = 1'b0;
@@ -846,6 +867,7 @@ module chan_mem_bench
       dec_rd_hi[core] = '0;
       decoder_reads[core] = 0;
       decoder_checked[core] = 0;
+      decoder_dropped[core] = 0;
     end
     read_open = '0;
     write_open = '0;

@@ -118,6 +118,7 @@ module datapath_chan_bench
         .fill(fill.mem),
         .comb(comb.mem),
         .rd_en(rd_en),
+        .rd_take(1'b1),
         .rd_bank(rd_bank),
         .rd_col(rd_col),
         .rd_written(rd_written),
