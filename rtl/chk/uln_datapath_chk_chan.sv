@@ -2,7 +2,8 @@ module uln_datapath_chk_chan
   import uln_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned CHAN_LATENCY = 2
+    parameter int unsigned CHAN_LATENCY = 2,
+    localparam int unsigned FILL_W = $clog2(LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,8 +31,8 @@ module uln_datapath_chk_chan
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
     input logic rd_written,
-    input logic [N_W-1:0] rd_lo,
-    input logic [N_W-1:0] rd_hi,
+    input logic [FILL_W-1:0] rd_lo,
+    input logic [FILL_W-1:0] rd_hi,
     input logic [LANES-1:0][SOFT_W-1:0] rd_data
 );
 
@@ -103,7 +104,7 @@ module uln_datapath_chk_chan
 
   a_filler_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_en |-> (rd_lo <= rd_hi) && (rd_hi <= N_W'(LANES)));
+      rd_en |-> (rd_lo <= rd_hi) && (rd_hi <= FILL_W'(LANES)));
 
   // soft values stay symmetric
   logic [LANES-1:0] fill_wrap;
@@ -136,8 +137,8 @@ module uln_datapath_chk_chan
   // decoder read return
   logic [CHAN_LATENCY-1:0] rd_valid_pipe;
   logic rd_written_pipe[CHAN_LATENCY];
-  logic [N_W-1:0] rd_lo_pipe[CHAN_LATENCY];
-  logic [N_W-1:0] rd_hi_pipe[CHAN_LATENCY];
+  logic [FILL_W-1:0] rd_lo_pipe[CHAN_LATENCY];
+  logic [FILL_W-1:0] rd_hi_pipe[CHAN_LATENCY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,7 +163,7 @@ module uln_datapath_chk_chan
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (N_W'(lane) >= rd_lo_pipe[CHAN_LATENCY-1] && N_W'(lane) < rd_hi_pipe[CHAN_LATENCY-1]) begin
+      if (FILL_W'(lane) >= rd_lo_pipe[CHAN_LATENCY-1] && FILL_W'(lane) < rd_hi_pipe[CHAN_LATENCY-1]) begin
         rd_lane_ok[lane] = (rd_data[lane] == FILLER_VALUE);
       end else if (!rd_written_pipe[CHAN_LATENCY-1]) begin
         rd_lane_ok[lane] = (rd_data[lane] == '0);

@@ -2,7 +2,8 @@ module uln_chan_mem
   import uln_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned CHAN_LATENCY = 2
+    parameter int unsigned CHAN_LATENCY = 2,
+    localparam int unsigned FILL_W = $clog2(LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,8 +17,8 @@ module uln_chan_mem
     input logic rd_bank,
     input logic [COL_W-1:0] rd_col,
     input logic rd_written,
-    input logic [N_W-1:0] rd_lo,
-    input logic [N_W-1:0] rd_hi,
+    input logic [FILL_W-1:0] rd_lo,
+    input logic [FILL_W-1:0] rd_hi,
     output logic [LANES-1:0][SOFT_W-1:0] rd_data
 );
 
@@ -192,7 +193,7 @@ module uln_chan_mem
       dec_bank_q <= rd_bank;
       dec_written_q <= rd_written;
       for (int lane = 0; lane < LANES; lane++) begin
-        dec_filler_q[lane] <= (N_W'(lane) >= rd_lo) && (N_W'(lane) < rd_hi);
+        dec_filler_q[lane] <= (FILL_W'(lane) >= rd_lo) && (FILL_W'(lane) < rd_hi);
       end
     end
   end

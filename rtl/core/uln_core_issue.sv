@@ -12,15 +12,18 @@ module uln_core_issue
     input logic squash,
 
     input logic in_valid,
+    // the shifts and fill bounds carry zeros above the widths of this lane count
+    /* verilator lint_off UNUSEDSIGNAL */
     input read_entry_t in_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic in_ready,
 
     output logic chan_rd_en,
     output logic chan_rd_take,
     output logic [COL_W-1:0] chan_rd_col,
     output logic chan_rd_written,
-    output logic [N_W-1:0] chan_rd_lo,
-    output logic [N_W-1:0] chan_rd_hi,
+    output logic [fill_width(LANES)-1:0] chan_rd_lo,
+    output logic [fill_width(LANES)-1:0] chan_rd_hi,
     input logic [LANES-1:0][SOFT_W-1:0] chan_rd_data,
 
     output logic app_rd_en,
@@ -68,11 +71,34 @@ module uln_core_issue
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
   localparam int unsigned FREE_W = $clog2(Q_SLOTS + 1);
   localparam int unsigned DELAY = SHIFTER_STAGES - 1;
+  localparam int unsigned SHIFT_W = shift_width(LANES);
+  localparam int unsigned FILL_W = fill_width(LANES);
 
-  read_entry_t pre;
+  // read entry cut to the widths of this lane count, because the core is synthesized unit by unit
+  // and the zero upper bits would otherwise stay in every register here
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [EDGE_W-1:0] edge_id;
+    logic [READ_INDEX_W-1:0] write_index;
+    logic [RANK_W-1:0] rank;
+    logic [COL_W-1:0] col;
+    logic [SHIFT_W-1:0] shift;
+    logic [SHIFT_W-1:0] rotate;
+    logic use_app;
+    logic written;
+    logic [FILL_W-1:0] fill_lo;
+    logic [FILL_W-1:0] fill_hi;
+    logic first_sweep;
+    logic first;
+    logic last;
+    logic attempt_last;
+    logic [ITER_W-1:0] sweep;
+  } entry_t;
+
+  entry_t pre;
   // the channel read fields are used only while the entry waits behind the candidate
   /* verilator lint_off UNUSEDSIGNAL */
-  read_entry_t cand;
+  entry_t cand;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pre_valid;
   logic cand_valid;
@@ -131,7 +157,24 @@ module uln_core_issue
       cand <= pre;
     end
     if (in_ready) begin
-      pre <= in_entry;
+      pre <= '{
+          layer: in_entry.layer,
+          edge_id: in_entry.edge_id,
+          write_index: in_entry.write_index,
+          rank: in_entry.rank,
+          col: in_entry.col,
+          shift: SHIFT_W'(in_entry.shift),
+          rotate: SHIFT_W'(in_entry.rotate),
+          use_app: in_entry.use_app,
+          written: in_entry.written,
+          fill_lo: FILL_W'(in_entry.fill_lo),
+          fill_hi: FILL_W'(in_entry.fill_hi),
+          first_sweep: in_entry.first_sweep,
+          first: in_entry.first,
+          last: in_entry.last,
+          attempt_last: in_entry.attempt_last,
+          sweep: in_entry.sweep
+      };
     end
   end
 
@@ -143,8 +186,8 @@ module uln_core_issue
   assign chan_rd_take = cand_load;
   assign chan_rd_col = pre.col;
   assign chan_rd_written = pre.written;
-  assign chan_rd_lo = N_W'(pre.fill_lo);
-  assign chan_rd_hi = N_W'(pre.fill_hi);
+  assign chan_rd_lo = pre.fill_lo;
+  assign chan_rd_hi = pre.fill_hi;
 
   // scoreboard
   always_ff @(posedge clk) begin
@@ -225,7 +268,7 @@ module uln_core_issue
   assign info_wr_index = cand.write_index;
   assign info_wr_data = '{
           slot: free_list[free_head],
-          shift: cand.shift,
+          shift: ZC_W'(cand.shift),
           col: cand.col,
           edge_id: cand.edge_id,
           rank: cand.rank
@@ -256,7 +299,7 @@ module uln_core_issue
   logic read_sign_forward;
   logic read_use_app;
   logic read_first_sweep;
-  logic [ZC_W-1:0] read_rotate;
+  logic [SHIFT_W-1:0] read_rotate;
   logic [RANK_W-1:0] read_rank;
   shift_tag_t read_tag;
   logic [LANES-1:0][APP_W-1:0] forward_app;
@@ -295,7 +338,7 @@ module uln_core_issue
 
   // shifter input
   assign shift_valid = read_valid;
-  assign shift_amount = read_rotate;
+  assign shift_amount = ZC_W'(read_rotate);
   assign shift_tag = read_tag;
 
   always_comb begin

@@ -15,6 +15,17 @@ package uln_core_pkg;
   localparam int unsigned CM_W = 3 * CM_MAG_W + 1;
   localparam int unsigned BG2_EDGE_W = $clog2(uln_code_rom_pkg::BG2_EDGES);
 
+  // widths that follow the lane count
+  // A shift is below the largest lifting size that fits the lanes, and a fill bound is at most the
+  // lane count.
+  function automatic int unsigned shift_width(input int unsigned lanes);
+    return (lanes > 1) ? $clog2(lanes) : 1;
+  endfunction
+
+  function automatic int unsigned fill_width(input int unsigned lanes);
+    return $clog2(lanes + 1);
+  endfunction
+
   // one column read as it leaves the layer scheduler
   typedef struct packed {
     logic [LAYER_W-1:0] layer;

@@ -13,7 +13,7 @@ module uln_core_unload
 
     input logic rot_wr_en,
     input logic [COL_W-1:0] rot_wr_col,
-    input logic [ZC_W-1:0] rot_wr_shift,
+    input logic [shift_width(LANES)-1:0] rot_wr_shift,
 
     output logic app_rd_en,
     output logic [COL_W-1:0] app_rd_col,
@@ -34,12 +34,14 @@ module uln_core_unload
     output logic [LANES-1:0] res_rd_data
 );
 
-  localparam int unsigned REM_W = K_W + 1;
+  // K' is at most the information columns times the lanes, plus a sign for the last column
+  localparam int unsigned REM_W = $clog2(RESULT_COLS * LANES + 1) + 1;
+  localparam int unsigned SHIFT_W = shift_width(LANES);
 
   logic running;
   logic [COL_W-1:0] col;
   logic signed [REM_W-1:0] remaining;
-  logic [ZC_W-1:0] rotation[MAX_COLS];
+  logic [SHIFT_W-1:0] rotation[MAX_COLS];
 
   // rotation each column is stored with
   always_ff @(posedge clk) begin
@@ -68,7 +70,7 @@ module uln_core_unload
   // inverse rotation and app read
   logic s1_valid;
   logic [COL_W-1:0] s1_col;
-  logic [ZC_W-1:0] s1_rotation;
+  logic [SHIFT_W-1:0] s1_rotation;
   logic signed [REM_W-1:0] s1_remaining;
   logic s2_valid;
   logic [ZC_W-1:0] s2_amount;
@@ -87,7 +89,7 @@ module uln_core_unload
     s1_col <= col;
     s1_rotation <= rotation[col];
     s1_remaining <= remaining;
-    s2_amount <= (s1_rotation == '0) ? '0 : zc - s1_rotation;
+    s2_amount <= (s1_rotation == '0) ? '0 : zc - ZC_W'(s1_rotation);
   end
 
   assign app_rd_en = s1_valid;

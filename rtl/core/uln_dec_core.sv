@@ -67,8 +67,8 @@ module uln_dec_core
   logic chan_rd_take;
   logic [COL_W-1:0] chan_rd_col;
   logic chan_rd_written;
-  logic [N_W-1:0] chan_rd_lo;
-  logic [N_W-1:0] chan_rd_hi;
+  logic [fill_width(LANES)-1:0] chan_rd_lo;
+  logic [fill_width(LANES)-1:0] chan_rd_hi;
   logic [LANES-1:0][SOFT_W-1:0] chan_rd_data;
   logic issue_app_rd_en;
   logic [COL_W-1:0] issue_app_rd_col;
@@ -107,7 +107,10 @@ module uln_dec_core
   logic [Q_SLOT_W-1:0] q_rd_slot;
   logic [LANES-1:0][Q_W:0] q_rd_data;
   logic upd_valid;
+  // the unload keeps only the low bits of the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   upd_tag_t upd_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0][APP_W-1:0] upd_app;
   logic [LANES-1:0] upd_r_sign;
   logic [LANES-1:0] upd_hd;
@@ -118,6 +121,7 @@ module uln_dec_core
   upd_tag_t upd_early_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic wr_early;
+  logic [shift_width(LANES)-1:0] upd_rotation;
   logic wr_en;
   logic stop;
   logic stop_next;
@@ -669,6 +673,9 @@ module uln_dec_core
   );
 
   // hard decisions out through the shifter, and the crc
+  // the stored shift is below the largest Zc this lane count runs
+  assign upd_rotation = upd_tag.shift[shift_width(LANES)-1:0];
+
   uln_core_unload #(
       .LANES(LANES)
   ) u_unload (
@@ -680,7 +687,7 @@ module uln_dec_core
       .lane_mask(lane_mask),
       .rot_wr_en(wr_en),
       .rot_wr_col(upd_tag.col),
-      .rot_wr_shift(upd_tag.shift),
+      .rot_wr_shift(upd_rotation),
       .app_rd_en(unload_app_rd_en),
       .app_rd_col(unload_app_rd_col),
       .app_rd_data(app_rd_data),

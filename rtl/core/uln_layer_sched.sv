@@ -3,8 +3,7 @@ module uln_layer_sched
   import uln_core_pkg::*;
   import uln_code_rom_pkg::*;
 #(
-    parameter int unsigned LANES = 384,
-    parameter int unsigned FIFO_DEPTH = 20
+    parameter int unsigned LANES = 384
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,16 +24,20 @@ module uln_layer_sched
     input logic out_ready
 );
 
-  localparam int unsigned MOD_STEPS = 8;
+  // shifts and fill bounds are kept at the lane count's widths up to the output, which widens them
+  localparam int unsigned SHIFT_W = shift_width(LANES);
+  localparam int unsigned FILL_W = fill_width(LANES);
+
+  // A raw shift is below 2^SHIFT_W and a is at least 2, so SHIFT_W - 1 subtraction stages give the
+  // quotient. The fill bounds are worked out over the first three of them.
+  localparam int unsigned MOD_STEPS = (SHIFT_W > 4) ? SHIFT_W - 1 : 3;
   localparam int unsigned STAGES = MOD_STEPS + 6;
+
+  // the queue keeps the same six entries beyond the pipeline at every lane count
+  localparam int unsigned FIFO_DEPTH = STAGES + 6;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned DIV_W = 12;
   localparam int unsigned POS_W = 16;
-
-  // A shift is below the largest lifting size that fits LANES, and a fill bound is at most LANES,
-  // so both are kept at these widths up to the output, which widens them again.
-  localparam int unsigned SHIFT_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned FILL_W = $clog2(LANES + 1);
 
   typedef enum logic [1:0] {
     WALK_IDLE,

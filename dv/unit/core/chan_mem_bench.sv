@@ -21,6 +21,7 @@ module chan_mem_bench
   localparam int unsigned CORES = 2;
   localparam int unsigned BANKS = 2;
   localparam int unsigned PORTS = 2;
+  localparam int unsigned FILL_W = $clog2(LANES + 1);
   localparam int unsigned FILL = 0;
   localparam int unsigned COMB = 1;
   localparam int unsigned REPORT_LIMIT = 10;
@@ -65,8 +66,8 @@ module chan_mem_bench
   logic dec_rd_bank[CORES];
   logic [COL_W-1:0] dec_rd_col[CORES];
   logic dec_rd_written[CORES];
-  logic [N_W-1:0] dec_rd_lo[CORES];
-  logic [N_W-1:0] dec_rd_hi[CORES];
+  logic [FILL_W-1:0] dec_rd_lo[CORES];
+  logic [FILL_W-1:0] dec_rd_hi[CORES];
   column_t dec_rd_data[CORES];
 
   // accesses of a clash whose outcome the specification leaves open
@@ -404,8 +405,8 @@ module chan_mem_bench
     dec_rd_bank[core] <= 1'(bank);
     dec_rd_col[core] <= COL_W'(col);
     dec_rd_written[core] <= written;
-    dec_rd_lo[core] <= N_W'(low);
-    dec_rd_hi[core] <= N_W'(high);
+    dec_rd_lo[core] <= FILL_W'(low);
+    dec_rd_hi[core] <= FILL_W'(high);
   endtask
 
   // every column of every bank, the fill port on bank 0 of each core beside the combine port on

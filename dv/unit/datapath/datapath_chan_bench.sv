@@ -15,6 +15,7 @@ module datapath_chan_bench
 
   localparam int unsigned CORES = 2;
   localparam int unsigned BANKS = 2;
+  localparam int unsigned FILL_W = $clog2(LANES + 1);
   localparam int unsigned SWAP_PERIOD = 300;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
   localparam int unsigned REPORT_LIMIT = 8;
@@ -80,8 +81,8 @@ module datapath_chan_bench
     logic rd_bank = 1'b0;
     logic [COL_W-1:0] rd_col = '0;
     logic rd_written = 1'b0;
-    logic [N_W-1:0] rd_lo = '0;
-    logic [N_W-1:0] rd_hi = '0;
+    logic [FILL_W-1:0] rd_lo = '0;
+    logic [FILL_W-1:0] rd_hi = '0;
     column_t rd_data;
     expect_t expected[$];
 
@@ -242,10 +243,10 @@ module datapath_chan_bench
         low  = high;
         high = keep;
       end
-      g_core[0].rd_lo <= N_W'(low);
-      g_core[0].rd_hi <= N_W'(high);
-      g_core[1].rd_lo <= N_W'(high - (high - low) / 2);
-      g_core[1].rd_hi <= N_W'(high);
+      g_core[0].rd_lo <= FILL_W'(low);
+      g_core[0].rd_hi <= FILL_W'(high);
+      g_core[1].rd_lo <= FILL_W'(high - (high - low) / 2);
+      g_core[1].rd_hi <= FILL_W'(high);
     end
   endtask
 
