@@ -142,12 +142,14 @@ module uln_core_issue
     if (!rst_n || flush) begin
       pre_valid  <= 1'b0;
       cand_valid <= 1'b0;
+      chan_rd_en <= 1'b0;
     end else begin
       if (cand_load) begin
         cand_valid <= pre_valid;
       end
       if (in_ready) begin
-        pre_valid <= in_valid;
+        pre_valid  <= in_valid;
+        chan_rd_en <= in_valid && !in_entry.use_app;
       end
     end
   end
@@ -181,8 +183,8 @@ module uln_core_issue
   // The channel bank is read a cycle ahead, so that its data meets the APP read of the same
   // column. The entry behind the candidate is read in every cycle, and the word is taken only when
   // that entry moves up, because the issue decision is too late for the bank enables at 384 lanes.
-  // A candidate that waits keeps the word taken when it moved up.
-  assign chan_rd_en = pre_valid && !pre.use_app;
+  // A candidate that waits keeps the word taken when it moved up. The read enable is kept in its
+  // own flop beside the entry.
   assign chan_rd_take = cand_load;
   assign chan_rd_col = pre.col;
   assign chan_rd_written = pre.written;

@@ -34,7 +34,7 @@ module uln_core_unload
     output logic [LANES-1:0] res_rd_data
 );
 
-  // K' is at most the information columns times the lanes, plus a sign for the last column
+  // K' is at most the information columns times the lanes, and the count ends below zero
   localparam int unsigned REM_W = $clog2(RESULT_COLS * LANES + 1) + 1;
   localparam int unsigned SHIFT_W = shift_width(LANES);
 
