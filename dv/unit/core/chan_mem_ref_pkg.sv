@@ -13,6 +13,11 @@ package chan_mem_ref_pkg;
   localparam int unsigned COMB = 1;
   localparam logic [SOFT_W-1:0] FILLER_VALUE = SOFT_W'(SOFT_MAX);
 
+  // width of the decoder filler bounds, which run up to LANES inclusive
+  function automatic int unsigned fill_width(int unsigned lanes);
+    return $clog2(lanes + 1);
+  endfunction
+
   // decoder read latency of each core in the benches
   function automatic int unsigned chan_latency(int unsigned core);
     return 2 + core;
@@ -47,6 +52,7 @@ package chan_mem_ref_pkg;
     int unsigned load_col[PORTS][CORES];
     column_t load_expected[PORTS][CORES];
     decoder_expect_t decoder_expected[CORES][$];
+    column_t decoder_word[CORES];
 
     // counters
     int unsigned load_reads[PORTS];
@@ -56,6 +62,8 @@ package chan_mem_ref_pkg;
     int unsigned decoder_reads[CORES];
     int unsigned decoder_checked[CORES];
     int unsigned decoder_lanes_checked;
+    int unsigned decoder_dropped[CORES];
+    int unsigned decoder_holds_checked;
 
     function new();
       for (int port = 0; port < PORTS; port++) begin
@@ -66,9 +74,11 @@ package chan_mem_ref_pkg;
       for (int core = 0; core < CORES; core++) begin
         decoder_reads[core]   = 0;
         decoder_checked[core] = 0;
+        decoder_dropped[core] = 0;
       end
       idle_checked = 0;
       decoder_lanes_checked = 0;
+      decoder_holds_checked = 0;
       reset();
     endfunction
 
@@ -128,10 +138,29 @@ package chan_mem_ref_pkg;
       return "";
     endfunction
 
-    // decoder return of a core, checked when a read is due at this edge
+    // The decoder word is not checked in reset but is taken as the word the output must hold
+    // afterwards, because the output registers have no reset.
+    function void reset_decoder_word(int unsigned core, column_t got);
+      decoder_word[core] = got;
+    endfunction
+
+    // decoder return of a core, checked when a read is due at this edge and held otherwise
     function string check_decoder(int unsigned core, int unsigned now, column_t got);
       decoder_expect_t item;
+      column_t held;
+      held = decoder_word[core];
+      decoder_word[core] = got;
       if (decoder_expected[core].size() == 0 || decoder_expected[core][0].due != now) begin
+        decoder_holds_checked++;
+        if (got !== held) begin
+          return $sformatf(
+              "core %0d decoder word changed without a taken read: %s",
+              core,
+              lane_difference(
+                  got, held, '1
+              )
+          );
+        end
         return "";
       end
       item = decoder_expected[core].pop_front();
@@ -158,11 +187,16 @@ package chan_mem_ref_pkg;
       end
     endfunction
 
-    // filler lanes read +127, the others 0 until the column is marked written
-    function void decoder_read(int unsigned core, int unsigned due, int unsigned bank,
+    // filler lanes read +127, the others 0 until the column is marked written, and a read that is
+    // not taken leaves the output word as it was
+    function void decoder_read(int unsigned core, bit take, int unsigned due, int unsigned bank,
                                int unsigned col, bit written, int unsigned low, int unsigned high,
                                bit open);
       decoder_expect_t item;
+      if (!take) begin
+        decoder_dropped[core]++;
+        return;
+      end
       item.due = due;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         item.checked[lane] = !open;

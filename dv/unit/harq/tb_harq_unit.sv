@@ -117,6 +117,7 @@ module tb_harq_unit;
         .fill(core_fill[index]),
         .comb(core_comb[index]),
         .rd_en(1'b0),
+        .rd_take(1'b0),
         .rd_bank(1'b0),
         .rd_col('0),
         .rd_written(1'b0),
