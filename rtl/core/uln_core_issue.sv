@@ -12,14 +12,18 @@ module uln_core_issue
     input logic squash,
 
     input logic in_valid,
+    // the shifts and fill bounds carry zeros above the widths of this lane count
+    /* verilator lint_off UNUSEDSIGNAL */
     input read_entry_t in_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic in_ready,
 
     output logic chan_rd_en,
+    output logic chan_rd_take,
     output logic [COL_W-1:0] chan_rd_col,
     output logic chan_rd_written,
-    output logic [N_W-1:0] chan_rd_lo,
-    output logic [N_W-1:0] chan_rd_hi,
+    output logic [fill_width(LANES)-1:0] chan_rd_lo,
+    output logic [fill_width(LANES)-1:0] chan_rd_hi,
     input logic [LANES-1:0][SOFT_W-1:0] chan_rd_data,
 
     output logic app_rd_en,
@@ -67,16 +71,37 @@ module uln_core_issue
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
   localparam int unsigned FREE_W = $clog2(Q_SLOTS + 1);
   localparam int unsigned DELAY = SHIFTER_STAGES - 1;
+  localparam int unsigned SHIFT_W = shift_width(LANES);
+  localparam int unsigned FILL_W = fill_width(LANES);
 
-  read_entry_t pre;
-  read_entry_t cand;
-  // only the channel read fields of the next candidate are used
+  // read entry cut to the widths of this lane count, because the core is synthesized unit by unit
+  // and the zero upper bits would otherwise stay in every register here
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [EDGE_W-1:0] edge_id;
+    logic [READ_INDEX_W-1:0] write_index;
+    logic [RANK_W-1:0] rank;
+    logic [COL_W-1:0] col;
+    logic [SHIFT_W-1:0] shift;
+    logic [SHIFT_W-1:0] rotate;
+    logic use_app;
+    logic written;
+    logic [FILL_W-1:0] fill_lo;
+    logic [FILL_W-1:0] fill_hi;
+    logic first_sweep;
+    logic first;
+    logic last;
+    logic attempt_last;
+    logic [ITER_W-1:0] sweep;
+  } entry_t;
+
+  entry_t pre;
+  // the channel read fields are used only while the entry waits behind the candidate
   /* verilator lint_off UNUSEDSIGNAL */
-  read_entry_t next_cand;
+  entry_t cand;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pre_valid;
   logic cand_valid;
-  logic next_cand_valid;
   logic cand_load;
   logic fire;
   logic issue;
@@ -112,19 +137,19 @@ module uln_core_issue
     end
   end
   assign in_ready = !pre_valid || cand_load;
-  assign next_cand = cand_load ? pre : cand;
-  assign next_cand_valid = cand_load ? pre_valid : cand_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       pre_valid  <= 1'b0;
       cand_valid <= 1'b0;
+      chan_rd_en <= 1'b0;
     end else begin
       if (cand_load) begin
         cand_valid <= pre_valid;
       end
       if (in_ready) begin
-        pre_valid <= in_valid;
+        pre_valid  <= in_valid;
+        chan_rd_en <= in_valid && !in_entry.use_app;
       end
     end
   end
@@ -134,17 +159,37 @@ module uln_core_issue
       cand <= pre;
     end
     if (in_ready) begin
-      pre <= in_entry;
+      pre <= '{
+          layer: in_entry.layer,
+          edge_id: in_entry.edge_id,
+          write_index: in_entry.write_index,
+          rank: in_entry.rank,
+          col: in_entry.col,
+          shift: SHIFT_W'(in_entry.shift),
+          rotate: SHIFT_W'(in_entry.rotate),
+          use_app: in_entry.use_app,
+          written: in_entry.written,
+          fill_lo: FILL_W'(in_entry.fill_lo),
+          fill_hi: FILL_W'(in_entry.fill_hi),
+          first_sweep: in_entry.first_sweep,
+          first: in_entry.first,
+          last: in_entry.last,
+          attempt_last: in_entry.attempt_last,
+          sweep: in_entry.sweep
+      };
     end
   end
 
-  // the channel bank is read a cycle ahead for whatever will be the candidate next cycle,
-  // so its data meets the APP read of the same column
-  assign chan_rd_en = next_cand_valid && !next_cand.use_app;
-  assign chan_rd_col = next_cand.col;
-  assign chan_rd_written = next_cand.written;
-  assign chan_rd_lo = N_W'(next_cand.fill_lo);
-  assign chan_rd_hi = N_W'(next_cand.fill_hi);
+  // The channel bank is read a cycle ahead, so that its data meets the APP read of the same
+  // column. The entry behind the candidate is read in every cycle, and the word is taken only when
+  // that entry moves up, because the issue decision is too late for the bank enables at 384 lanes.
+  // A candidate that waits keeps the word taken when it moved up. The read enable is kept in its
+  // own flop beside the entry.
+  assign chan_rd_take = cand_load;
+  assign chan_rd_col = pre.col;
+  assign chan_rd_written = pre.written;
+  assign chan_rd_lo = pre.fill_lo;
+  assign chan_rd_hi = pre.fill_hi;
 
   // scoreboard
   always_ff @(posedge clk) begin
@@ -225,7 +270,7 @@ module uln_core_issue
   assign info_wr_index = cand.write_index;
   assign info_wr_data = '{
           slot: free_list[free_head],
-          shift: cand.shift,
+          shift: ZC_W'(cand.shift),
           col: cand.col,
           edge_id: cand.edge_id,
           rank: cand.rank
@@ -256,7 +301,7 @@ module uln_core_issue
   logic read_sign_forward;
   logic read_use_app;
   logic read_first_sweep;
-  logic [ZC_W-1:0] read_rotate;
+  logic [SHIFT_W-1:0] read_rotate;
   logic [RANK_W-1:0] read_rank;
   shift_tag_t read_tag;
   logic [LANES-1:0][APP_W-1:0] forward_app;
@@ -295,7 +340,7 @@ module uln_core_issue
 
   // shifter input
   assign shift_valid = read_valid;
-  assign shift_amount = read_rotate;
+  assign shift_amount = ZC_W'(read_rotate);
   assign shift_tag = read_tag;
 
   always_comb begin

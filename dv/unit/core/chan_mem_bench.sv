@@ -21,6 +21,7 @@ module chan_mem_bench
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
+  localparam int unsigned FILL_W = fill_width(LANES);
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned RESET_CYCLES = 3;
@@ -44,11 +45,12 @@ module chan_mem_bench
 
   // decoder read port of each core
   logic dec_rd_en[CORES];
+  logic dec_rd_take[CORES];
   logic dec_rd_bank[CORES];
   logic [COL_W-1:0] dec_rd_col[CORES];
   logic dec_rd_written[CORES];
-  logic [N_W-1:0] dec_rd_lo[CORES];
-  logic [N_W-1:0] dec_rd_hi[CORES];
+  logic [FILL_W-1:0] dec_rd_lo[CORES];
+  logic [FILL_W-1:0] dec_rd_hi[CORES];
   column_t dec_rd_data[CORES];
 
   // accesses of a clash whose outcome the specification leaves open
@@ -90,6 +92,7 @@ module chan_mem_bench
         .fill(fill.mem),
         .comb(comb.mem),
         .rd_en(dec_rd_en[core]),
+        .rd_take(dec_rd_take[core]),
         .rd_bank(dec_rd_bank[core]),
         .rd_col(dec_rd_col[core]),
         .rd_written(dec_rd_written[core]),
@@ -123,6 +126,9 @@ module chan_mem_bench
     end
     if (!rst_n) begin
       reference.reset();
+      for (int core = 0; core < CORES; core++) begin
+        reference.reset_decoder_word(core, dec_rd_data[core]);
+      end
     end else begin
       for (int core = 0; core < CORES; core++) begin
         check(reference.check_load(FILL, core, fill_rd_data[core]));
@@ -138,9 +144,10 @@ module chan_mem_bench
       end
       for (int core = 0; core < CORES; core++) begin
         if (dec_rd_en[core]) begin
-          reference.decoder_read(core, cycle + chan_latency(core), int'(dec_rd_bank[core]),
-                                 int'(dec_rd_col[core]), dec_rd_written[core],
-                                 int'(dec_rd_lo[core]), int'(dec_rd_hi[core]), decoder_open[core]);
+          reference.decoder_read(core, dec_rd_take[core], cycle + chan_latency(core),
+                                 int'(dec_rd_bank[core]), int'(dec_rd_col[core]),
+                                 dec_rd_written[core], int'(dec_rd_lo[core]), int'(dec_rd_hi[core]),
+                                 decoder_open[core]);
         end
       end
 
@@ -246,11 +253,12 @@ module chan_mem_bench
       high = keep;
     end
     dec_rd_en[core] <= 1'b1;
+    dec_rd_take[core] <= ($urandom_range(3) != 0);
     dec_rd_bank[core] <= 1'(bank);
     dec_rd_col[core] <= COL_W'(col);
     dec_rd_written[core] <= written;
-    dec_rd_lo[core] <= N_W'(low);
-    dec_rd_hi[core] <= N_W'(high);
+    dec_rd_lo[core] <= FILL_W'(low);
+    dec_rd_hi[core] <= FILL_W'(high);
   endtask
 
   // every column of every bank, the fill port on bank 0 of each core beside the combine port on
@@ -664,6 +672,9 @@ module chan_mem_bench
              reference.decoder_reads[0] + reference.decoder_reads[1],
              reference.decoder_checked[0] + reference.decoder_checked[1],
              reference.decoder_lanes_checked);
+    $display("  decoders: %0d reads not taken, %0d cycles checked for a held word",
+             reference.decoder_dropped[0] + reference.decoder_dropped[1],
+             reference.decoder_holds_checked);
     $display("  %0d load-port returns checked for zero, %0d bank handovers",
              reference.idle_checked, handovers);
   endfunction
@@ -700,6 +711,7 @@ module chan_mem_bench
     end
     for (int core = 0; core < CORES; core++) begin
       dec_rd_en[core] = 1'b0;
+      dec_rd_take[core] = 1'b0;
       dec_rd_bank[core] = 1'b0;
       dec_rd_col[core] = '0;
       dec_rd_written[core] = 1'b0;

@@ -17,6 +17,7 @@ module datapath_chan_bench
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
+  localparam int unsigned FILL_W = fill_width(LANES);
   localparam int unsigned SWAP_PERIOD = 300;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
   localparam int unsigned REPORT_LIMIT = 8;
@@ -69,8 +70,8 @@ module datapath_chan_bench
   logic dec_rd_bank[CORES] = '{default: 1'b0};
   logic [COL_W-1:0] dec_rd_col[CORES] = '{default: '0};
   logic dec_rd_written[CORES] = '{default: 1'b0};
-  logic [N_W-1:0] dec_rd_lo[CORES] = '{default: '0};
-  logic [N_W-1:0] dec_rd_hi[CORES] = '{default: '0};
+  logic [FILL_W-1:0] dec_rd_lo[CORES] = '{default: '0};
+  logic [FILL_W-1:0] dec_rd_hi[CORES] = '{default: '0};
   column_t dec_rd_data[CORES];
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
@@ -109,6 +110,7 @@ module datapath_chan_bench
         .fill(fill.mem),
         .comb(comb.mem),
         .rd_en(dec_rd_en[core]),
+        .rd_take(1'b1),
         .rd_bank(dec_rd_bank[core]),
         .rd_col(dec_rd_col[core]),
         .rd_written(dec_rd_written[core]),
@@ -130,6 +132,9 @@ module datapath_chan_bench
   always @(posedge clk) begin
     if (!rst_n) begin
       reference.reset();
+      for (int core = 0; core < CORES; core++) begin
+        reference.reset_decoder_word(core, dec_rd_data[core]);
+      end
     end else begin
       for (int core = 0; core < CORES; core++) begin
         check(reference.check_load(FILL, core, fill_rd_data[core]));
@@ -142,7 +147,7 @@ module datapath_chan_bench
                             int'(fill_rd_col), 1'b0);
         reference.load_read(COMB, core, 1'b0, 0, 0, 1'b0);
         if (dec_rd_en[core]) begin
-          reference.decoder_read(core, cycle + chan_latency(core), int'(dec_rd_bank[core]),
+          reference.decoder_read(core, 1'b1, cycle + chan_latency(core), int'(dec_rd_bank[core]),
                                  int'(dec_rd_col[core]), dec_rd_written[core],
                                  int'(dec_rd_lo[core]), int'(dec_rd_hi[core]), 1'b0);
         end
@@ -219,10 +224,10 @@ module datapath_chan_bench
         low  = high;
         high = keep;
       end
-      dec_rd_lo[0] <= N_W'(low);
-      dec_rd_hi[0] <= N_W'(high);
-      dec_rd_lo[1] <= N_W'(high - (high - low) / 2);
-      dec_rd_hi[1] <= N_W'(high);
+      dec_rd_lo[0] <= FILL_W'(low);
+      dec_rd_hi[0] <= FILL_W'(high);
+      dec_rd_lo[1] <= FILL_W'(high - (high - low) / 2);
+      dec_rd_hi[1] <= FILL_W'(high);
     end
   endtask
 
@@ -296,6 +301,7 @@ module datapath_chan_bench
     end
     $display("chan lanes %0d: %0d fill writes, %0d fill reads, %0d decoder reads", LANES,
              fill_writes, fill_reads, decoder_reads);
+    $display("  %0d cycles checked for a held decoder word", reference.decoder_holds_checked);
     done = 1'b1;
   end
 
