@@ -27,8 +27,22 @@ $(CHAN_MEM_BUILD)/Vtb_chan_mem: $(CHAN_MEM_SOURCES)
 build-chan_mem_unit build-chan_mem_clash build-chan_mem_clash_comb: $(CHAN_MEM_BUILD)/Vtb_chan_mem
 
 run-chan_mem_unit: $(CHAN_MEM_BUILD)/Vtb_chan_mem
-	set -o pipefail; $< +verilator+quiet | tee $(CHAN_MEM_BUILD)/unit.log
+	set -o pipefail; $< +verilator+quiet $(UNIT_PLUSARGS) | tee $(CHAN_MEM_BUILD)/unit.log
 	grep -qx PASS $(CHAN_MEM_BUILD)/unit.log
+
+# the 32-lane bench alone, for the mutant rows
+.PHONY: build-chan_mem_unit_l32 run-chan_mem_unit_l32
+$(CHAN_MEM_BUILD)_l32/Vtb_chan_mem: $(CHAN_MEM_SOURCES)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) $(dir $@) $(DATAPATH_VFLAGS) -GLARGE=0 $(addprefix -f ,$(CHAN_MEM_LISTS)) \
+	  dv/unit/core/chan_mem_bench.sv dv/unit/core/tb_chan_mem.sv --top-module tb_chan_mem \
+	  > $(CHAN_MEM_BUILD)_l32.build.log 2>&1 || { tail -n 30 $(CHAN_MEM_BUILD)_l32.build.log; exit 1; }
+
+build-chan_mem_unit_l32: $(CHAN_MEM_BUILD)_l32/Vtb_chan_mem
+
+run-chan_mem_unit_l32: $(CHAN_MEM_BUILD)_l32/Vtb_chan_mem
+	set -o pipefail; $< +verilator+quiet $(UNIT_PLUSARGS) | tee $(CHAN_MEM_BUILD)_l32/unit.log
+	grep -qx PASS $(CHAN_MEM_BUILD)_l32/unit.log
 
 # $(1) clash:property pairs, $(2) log prefix; each clash must end the run on that property
 define chan_mem_clash_runs

@@ -116,11 +116,15 @@ module chan_mem_bench
     );
   end
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   function automatic void report(string what);
     errors++;
     if (errors <= REPORT_LIMIT) begin
       $display("lanes %0d cycle %0d: %s", LANES, cycle, what);
     end
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endfunction
 
   // first lane that differs, printed through 8-bit signed copies

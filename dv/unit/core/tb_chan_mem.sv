@@ -1,4 +1,6 @@
-module tb_chan_mem;
+module tb_chan_mem #(
+    parameter bit LARGE = 1'b1
+);
   import uln_pkg::*;
 
   localparam int unsigned CLASHES = 10;
@@ -46,17 +48,24 @@ module tb_chan_mem;
       .errors(small_errors)
   );
 
-  chan_mem_bench #(
-      .LANES(MAX_ZC),
-      .SEED (13)
-  ) u_large (
-      .clk(clk),
-      .clash_kind(0),
-      .clash_go(clash_go),
-      .legal_done(large_legal_done),
-      .done(large_done),
-      .errors(large_errors)
-  );
+  // left out of the 32-lane builds of the mutant runs
+  if (LARGE) begin : g_large
+    chan_mem_bench #(
+        .LANES(MAX_ZC),
+        .SEED (13)
+    ) u_large (
+        .clk(clk),
+        .clash_kind(0),
+        .clash_go(clash_go),
+        .legal_done(large_legal_done),
+        .done(large_done),
+        .errors(large_errors)
+    );
+  end else begin : g_no_large
+    assign large_legal_done = 1'b1;
+    assign large_done = 1'b1;
+    assign large_errors = 0;
+  end
 
   initial begin
     string name;

@@ -11,24 +11,28 @@ TESTS += datapath_shifter datapath_cnu datapath_chan
 .PHONY: run-datapath_shifter run-datapath_cnu run-datapath_chan synth-datapath
 .PHONY: build-datapath_shifter build-datapath_cnu build-datapath_chan
 
-# each testbench runs a 32-lane and a 384-lane bench side by side
+# each testbench runs a 32-lane and a 384-lane bench side by side, and the _l32 builds of the mutant
+# runs leave the large one out
+# $(1) unit, $(2) build name, $(3) verilator options
 define datapath_test
-$(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) \
+$(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) \
     dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv
 	@mkdir -p $(DATAPATH_BUILD)
-	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(1) $(DATAPATH_VFLAGS) $(addprefix -f ,$(DATAPATH_LISTS)) \
+	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(2) $(DATAPATH_VFLAGS) $(3) $(addprefix -f ,$(DATAPATH_LISTS)) \
 	  dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv \
-	  --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(1).build.log 2>&1 \
-	  || { tail -n 30 $(DATAPATH_BUILD)/$(1).build.log; exit 1; }
+	  --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(2).build.log 2>&1 \
+	  || { tail -n 30 $(DATAPATH_BUILD)/$(2).build.log; exit 1; }
 
-build-datapath_$(1): $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1)
+build-datapath_$(2): $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1)
 
-run-datapath_$(1): $(DATAPATH_BUILD)/$(1)/Vtb_datapath_$(1)
-	set -o pipefail; $$< +verilator+quiet | tee $(DATAPATH_BUILD)/$(1).log
-	grep -qx PASS $(DATAPATH_BUILD)/$(1).log
+run-datapath_$(2): $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1)
+	set -o pipefail; $$< +verilator+quiet $(UNIT_PLUSARGS) | tee $(DATAPATH_BUILD)/$(2).log
+	grep -qx PASS $(DATAPATH_BUILD)/$(2).log
 endef
 
-$(foreach unit,shifter cnu chan,$(eval $(call datapath_test,$(unit))))
+$(foreach unit,shifter cnu chan,$(eval $(call datapath_test,$(unit),$(unit))))
+$(foreach unit,shifter cnu chan,$(eval $(call datapath_test,$(unit),$(unit)_l32,-GLARGE=0)))
+.PHONY: $(foreach unit,shifter cnu chan,run-datapath_$(unit)_l32 build-datapath_$(unit)_l32)
 
 # generic synthesis of the two widest blocks, failing on any latch or netlist problem
 synth-datapath:

@@ -78,11 +78,15 @@ module datapath_cnu_bench
     end
   end
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   task automatic report(string what);
     errors++;
     if (errors <= REPORT_LIMIT) begin
       $display("lanes %0d cycle %0d: %s", LANES, cycle, what);
     end
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // reference arithmetic from the numerics chapter

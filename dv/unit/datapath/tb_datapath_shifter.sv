@@ -1,4 +1,6 @@
-module tb_datapath_shifter;
+module tb_datapath_shifter #(
+    parameter bit LARGE = 1'b1
+);
   import uln_pkg::*;
 
   logic small_done;
@@ -14,13 +16,19 @@ module tb_datapath_shifter;
       .errors(small_errors)
   );
 
-  datapath_shifter_bench #(
-      .LANES(MAX_ZC),
-      .SEED (11)
-  ) u_large (
-      .done  (large_done),
-      .errors(large_errors)
-  );
+  // left out of the 32-lane builds of the mutant runs
+  if (LARGE) begin : g_large
+    datapath_shifter_bench #(
+        .LANES(MAX_ZC),
+        .SEED (11)
+    ) u_large (
+        .done  (large_done),
+        .errors(large_errors)
+    );
+  end else begin : g_no_large
+    assign large_done = 1'b1;
+    assign large_errors = 0;
+  end
 
   initial begin
     wait (small_done === 1'b1 && large_done === 1'b1);

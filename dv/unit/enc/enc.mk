@@ -25,7 +25,7 @@ build-enc_core_unit: $(ENC_BUILD)/l384/Vtb_enc_core $(ENC_BUILD)/l32/Vtb_enc_cor
 
 # $(1) lanes, $(2) plusargs
 define enc_run
-	@set -o pipefail; $(ENC_BUILD)/l$(1)/Vtb_enc_core +verilator+seed+5 $(2) > $(ENC_BUILD)/l$(1).log 2>&1; \
+	@set -o pipefail; $(ENC_BUILD)/l$(1)/Vtb_enc_core +verilator+seed+5 $(UNIT_PLUSARGS) $(2) > $(ENC_BUILD)/l$(1).log 2>&1; \
 	status=$$?; grep -E '^(phase|cycles|ERROR|[0-9]+ blocks)' $(ENC_BUILD)/l$(1).log; \
 	if [ $$status -ne 0 ] || ! grep -qx PASS $(ENC_BUILD)/l$(1).log; then \
 	  tail -n 5 $(ENC_BUILD)/l$(1).log; echo "FAIL: enc_core_unit at $(1) lanes (exit $$status)"; exit 1; \
@@ -34,6 +34,14 @@ endef
 
 run-enc_core_unit: build-enc_core_unit
 	$(call enc_run,384,+cases=$(ENC_BUILD)/enc_l384.cases +perf=$(ENC_BUILD)/enc_perf.cases)
+	$(call enc_run,32,+cases=$(ENC_BUILD)/enc_l32.cases)
+	@echo PASS
+
+# the 32-lane half alone, for the mutant rows
+.PHONY: run-enc_core_unit_l32 build-enc_core_unit_l32
+build-enc_core_unit_l32: $(ENC_BUILD)/l32/Vtb_enc_core $(ENC_CASES)
+
+run-enc_core_unit_l32: build-enc_core_unit_l32
 	$(call enc_run,32,+cases=$(ENC_BUILD)/enc_l32.cases)
 	@echo PASS
 

@@ -79,9 +79,13 @@ module tb_enc_core
   longint unsigned first_take[$];
   longint unsigned valid_rise[$];
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   function automatic void error(string text);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endfunction
 
   // case file: a header line per block, then one hex line per codeword column

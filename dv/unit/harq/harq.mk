@@ -26,12 +26,21 @@ build-harq_unit:
 	$(MAKE) --no-print-directory $(HARQ_BUILD)/l32/Vtb_harq_unit
 	$(MAKE) --no-print-directory $(HARQ_BUILD)/l384/Vtb_harq_unit
 
+# $(1) lanes
+define harq_run
+	set -o pipefail; $(HARQ_BUILD)/l$(1)/Vtb_harq_unit +verilator+quiet $(UNIT_PLUSARGS) \
+	  +cases=$(HARQ_BUILD)/cases/harq_l$(1).cases | tee $(HARQ_BUILD)/l$(1).log
+	grep -qx PASS $(HARQ_BUILD)/l$(1).log
+	! grep -q "%Error" $(HARQ_BUILD)/l$(1).log
+endef
+
 run-harq_unit: build-harq_unit $(HARQ_BUILD)/cases/harq_l32.cases
-	set -o pipefail; $(HARQ_BUILD)/l32/Vtb_harq_unit +verilator+quiet \
-	  +cases=$(HARQ_BUILD)/cases/harq_l32.cases | tee $(HARQ_BUILD)/l32.log
-	grep -qx PASS $(HARQ_BUILD)/l32.log
-	! grep -q "%Error" $(HARQ_BUILD)/l32.log
-	set -o pipefail; $(HARQ_BUILD)/l384/Vtb_harq_unit +verilator+quiet \
-	  +cases=$(HARQ_BUILD)/cases/harq_l384.cases | tee $(HARQ_BUILD)/l384.log
-	grep -qx PASS $(HARQ_BUILD)/l384.log
-	! grep -q "%Error" $(HARQ_BUILD)/l384.log
+	$(call harq_run,32)
+	$(call harq_run,384)
+
+# the 32-lane half alone, for the mutant rows
+.PHONY: run-harq_unit_l32 build-harq_unit_l32
+build-harq_unit_l32: $(HARQ_BUILD)/l32/Vtb_harq_unit
+
+run-harq_unit_l32: build-harq_unit_l32 $(HARQ_BUILD)/cases/harq_l32.cases
+	$(call harq_run,32)

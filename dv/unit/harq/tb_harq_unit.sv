@@ -182,11 +182,15 @@ module tb_harq_unit;
   chunk_t other_mem[WORDS];
   logic [AXI_BYTES-1:0] other_mask[WORDS];
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   function automatic void report(string what);
     errors++;
     if (errors <= REPORT_LIMIT) begin
       $display("cycle %0d [%s]: %s", cycle, scenario_name, what);
     end
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endfunction
 
   // stale bank contents, never the wrap code the fill port refuses

@@ -35,10 +35,21 @@ build-rr_unit:
 	  $(RR_BUILD)/rr_unit.rr
 
 run-rr_unit: build-rr_unit vectors
-	set -o pipefail; $(RR_BUILD)/l384/Vtb_rr_unit +verilator+quiet \
+	set -o pipefail; $(RR_BUILD)/l384/Vtb_rr_unit +verilator+quiet $(UNIT_PLUSARGS) \
 	  +rr=$(subst $(RR_SPACE),$(RR_COMMA),$(strip $(RR_CASES_L384))) +perf=$(RR_BUILD)/rr_perf.rr \
 	  | tee $(RR_BUILD)/l384.log
 	grep -qx PASS $(RR_BUILD)/l384.log
-	set -o pipefail; $(RR_BUILD)/l32/Vtb_rr_unit +verilator+quiet \
+	$(rr_run_l32)
+
+# the 32-lane half alone, for the mutant rows
+define rr_run_l32
+	set -o pipefail; $(RR_BUILD)/l32/Vtb_rr_unit +verilator+quiet $(UNIT_PLUSARGS) \
 	  +rr=$(subst $(RR_SPACE),$(RR_COMMA),$(strip $(RR_CASES_L32))) | tee $(RR_BUILD)/l32.log
 	grep -qx PASS $(RR_BUILD)/l32.log
+endef
+
+.PHONY: run-rr_unit_l32 build-rr_unit_l32
+build-rr_unit_l32: $(RR_BUILD)/l32/Vtb_rr_unit
+
+run-rr_unit_l32: build-rr_unit_l32 vectors
+	$(rr_run_l32)

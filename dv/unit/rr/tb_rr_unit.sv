@@ -85,11 +85,15 @@ module tb_rr_unit;
     end
   end
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   function automatic void report(string what);
     errors++;
     if (errors <= REPORT_LIMIT) begin
       $display("cycle %0d: %s", cycle, what);
     end
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endfunction
 
   // garbage in a bank before each block, so stale lanes show up
