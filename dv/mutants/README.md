@@ -21,9 +21,10 @@ It is never a parameter, define or switch of the design, and the files in
 The table is committed before any of its rows is run. A row leaves the table
 only when its mutant does not lint or build, or when its line is gone from the
 RTL. Later draws only append rows, under a comment line that records the draw.
-At most two rows carry a waiver. A waiver that begins with `equivalent` is
-checked on every run by an eqy proof of the unit's module with and without the
-fault.
+The test of a row may be changed only to another test of the same unit, and
+the row is run again on it. At most two rows carry a waiver. A waiver that
+begins with `equivalent` is checked on every run by an eqy proof of the unit's
+module with and without the fault.
 
 ## Drawing rows
 
@@ -70,21 +71,35 @@ Each operator changes its first match on the line only.
 
 ## Tests per unit
 
-| RTL | Test |
-|---|---|
-| `rtl/fe/*` | `fe_unit` |
-| `rtl/dma/*` | `dma_unit` |
-| `rtl/seg/uln_crc.sv` | `seg_crc_unit` |
-| `rtl/seg/uln_seg_calc.sv`, `uln_seg_mul.sv`, `uln_seg_lift.sv`, `uln_seg_emit.sv` | `seg_calc_unit` |
-| other `rtl/seg/*` | `seg_chain_unit` |
-| `rtl/rr/*` | `rr_unit` |
-| `rtl/core/uln_qc_shifter.sv` | `datapath_shifter` |
-| `rtl/core/uln_cnu_min.sv`, `uln_cnu_upd.sv` | `datapath_cnu` |
-| `rtl/core/uln_chan_mem.sv` | `datapath_chan` |
-| other `rtl/core/*` | `core_lanes32` |
-| `rtl/harq/*` | `harq_unit` |
-| `rtl/enc/uln_enc_core.sv`, `uln_enc_bank.sv`, `uln_enc_steps.sv` | `enc_core_unit` |
-| other `rtl/enc/*` | `encpath_unit` |
+A row runs on the smallest build whose test reaches its line. Three unit
+tests (`harq_unit`, `enc_core_unit` and `rr_unit`) run a 32-lane and a
+384-lane build one after the other, and the datapath and channel memory
+testbenches run a 32-lane and a 384-lane bench side by side. Each of them has
+an `_l32` test that builds and runs only the 32-lane half, with the same case
+files and checks. A new row of such a unit is drawn onto its `_l32` test. If
+it survives there, it is run on the full test before it counts as survived,
+and its test column is changed to the full test.
+
+| RTL | Test | Full test |
+|---|---|---|
+| `rtl/fe/*` | `fe_unit` | |
+| `rtl/dma/*` | `dma_unit` | |
+| `rtl/seg/uln_crc.sv` | `seg_crc_unit` | |
+| `rtl/seg/uln_seg_calc.sv`, `uln_seg_mul.sv`, `uln_seg_lift.sv`, `uln_seg_emit.sv` | `seg_calc_unit` | |
+| other `rtl/seg/*` | `seg_chain_unit` | |
+| `rtl/rr/*` | `rr_unit_l32` | `rr_unit` |
+| `rtl/core/uln_qc_shifter.sv` | `datapath_shifter_l32` | `datapath_shifter` |
+| `rtl/core/uln_cnu_min.sv`, `uln_cnu_upd.sv` | `datapath_cnu_l32` | `datapath_cnu` |
+| `rtl/core/uln_chan_mem.sv` | `chan_mem_unit_l32` | `chan_mem_unit` |
+| other `rtl/core/*` | `core_lanes32` | |
+| `rtl/harq/*` | `harq_unit_l32` | `harq_unit` |
+| `rtl/enc/uln_enc_core.sv`, `uln_enc_bank.sv`, `uln_enc_steps.sv` | `enc_core_unit_l32` | `enc_core_unit` |
+| other `rtl/enc/*` | `encpath_unit` | |
+
+The channel memory is tested by `chan_mem_unit`, because it drives both load
+ports (fill and combine) and both decoder reads. `datapath_chan` leaves the
+combine port idle, so a fault on a combine-port line could survive it
+unnoticed. `encpath_unit` and `seg_chain_unit` are built at 384 lanes only.
 
 ## Running
 
@@ -92,15 +107,24 @@ Each operator changes its first match on the line only.
 of processors by default), each compiling with `MUTANTS_ROW_JOBS` jobs. For
 each row the script copies the tree, applies the fault, runs `make
 lint-default` and the unit's own lint target, builds the test with `make
-build-<test>` and then runs `make run-<test>`. Only the files that the row's
-test needs are built. The builds of `harq_unit`, `enc_core_unit` and
-`encpath_unit` each contain a 384-lane model, so only one of them is compiled
-at a time across all rows. The model vectors that `rr_unit` reads do not
-depend on the RTL, so they are generated once per run and copied into each
-row. Each
-test used by the table is also run once on an unchanged copy. The target
-prints one line per row and leaves `build/mutants/results.tsv` and a log per
-row in `build/mutants/<id>/run.log`.
+build-<test>` and then runs `make run-<test> UNIT_PLUSARGS=+first_fail`. The
+testbenches of the `_l32` tests read `+first_fail` and end with `$fatal` at
+their first failed check. Verilator stops a simulation at its first failed
+assertion, because its error limit is left at the default of one. The builds
+that contain a 384-lane model are compiled one at a time across all rows.
+The model vectors that `rr_unit` reads do not depend on the RTL, so they are
+generated once per run and copied into each row. Each test used by the table
+is also run once on an unchanged copy.
+
+When `ccache` is installed, every build of the run compiles through it, with
+its cache in `build/mutants/ccache`. A copy differs from the others in one
+line, so most of the C++ that Verilator generates for a test, and the
+Verilator runtime, is compiled once per run and taken from the cache for every other
+row of that test. The cache is kept between runs. A stale entry cannot be
+used, because ccache hashes the generated sources and the compiler options.
+
+The target prints one line per row and leaves `build/mutants/results.tsv` and
+a log per row in `build/mutants/<id>/run.log`.
 
 | Result | Meaning |
 |---|---|
@@ -141,88 +165,41 @@ unchanged, and otherwise runs eqy again and rewrites the row. An edit
 elsewhere in the unit does not touch the proof, because eqy elaborates only
 the mutated module's hierarchy.
 
-The hash was narrowed to that hierarchy after the last proofs ran. M39 was
-proved (4,326 s) on sources whose hierarchy files (`uln_pkg.sv`,
-`uln_fifo.sv`, `uln_crc.sv`, `uln_rm_pkg.sv`, `uln_tb_segment.sv`) are byte
-for byte those in the tree now, and M23 (1,746 s) on the tree after the
-input path's scaler was narrowed, with `uln_pkg.sv`, `uln_rr_pkg.sv` and
-`uln_llr_scale.sv` unchanged since. Their records were rewritten with the new
-hash from those results and were not proved again.
+The records of M23 and M39 hold the current hash, but their proofs ran when
+the hash still covered every source of the unit. The files of their
+hierarchies have not changed since those proofs.
+
+## Waivers
+
+| Row | Reason |
+|---|---|
+| M23 | equivalent, because `rounded` equal to `CH_LLR_MAX` gives `CH_LLR_MAX` in both arms of the clip, proved by eqy |
+| M39 | equivalent, because `block_left` equal to `CHUNK_BITS` gives `CHUNK_BITS` in both arms of the select, proved by eqy |
+
+## Removed rows
+
+| Row | Reason |
+|---|---|
+| M11 | line gone, the line now tests `startable` instead of `waiting` |
+| M13 | line gone, `if (!rst_n) begin` occurs several times in `uln_job_table.sv` |
+| M26 | not built, the cast width of `s2_vec` became 513 bits (`WIDTHTRUNC`) |
+| M34 | line gone, the coded-bit writer moved into `uln_group_writer` |
+
+M40 and M44 change a reset condition whose text occurs several times in its
+file. If that line moves, the row will report its line gone.
 
 ## Results
 
-The first draw (seed 38212) gave 30 rows. In the first run M26 did not lint
-(the cast width of `s2_vec` became 513 bits, a `WIDTHTRUNC` warning), so it was
-removed. A second draw (seed 38213, one row) added M31 in its place, and the
-table was committed again before M31 was run. Four rows survived the first
-run. Three of them were killed by new test cases, and one was proved
-equivalent and waived.
-
-| Row | First run | Action |
-|---|---|---|
-| M02 | survived | `fe_unit` now writes IRQ_ENABLE, COAL_COUNT and a zero to IRQ_STATUS while COMPLETION is set, and expects COMPLETION, IRQ_PENDING and `irq` to stay |
-| M07 | survived | `fe_unit` now holds two jobs in two slots, aborts one, and expects the other's kill to stay low until it is aborted in turn (builds with more than one slot) |
-| M17 | survived | `seg_chain_unit` now runs a third case file in which the first job after reset is killed at dispatch (`chain_cases.py --first-kill 101`) |
-| M23 | survived | equivalent, because `rounded` equal to CH_LLR_MAX gives CH_LLR_MAX in both arms of the clip, proved by eqy and waived |
-
-After the HARQ lock was added, M11 and M13 reported their lines gone and were
-removed. The line of M11 now tests `startable` instead of `waiting`, and the
-text of M13 (`if (!rst_n) begin`) is no longer at line 216 and occurs several
-times in `uln_job_table.sv`. Two draws were then appended and the table was
-committed before any of their rows was run:
-
-| Draw | Over | Rows |
-|---|---|---|
-| seed 38214, 8 rows | `rtl/harq`, `rtl/enc`, `rtl/fe/uln_harq_lock.sv` | M32 to M39 |
-| seed 38215, 2 rows | `rtl/fe`, in place of M11 and M13 | M40, M41 |
-
-The first of these draws gave one row in `rtl/harq` and seven in the encode
-path, and none in the encoder core or the HARQ lock. M39 survived. It is
-equivalent, because `block_left` equal to CHUNK_BITS gives CHUNK_BITS in
-both arms of the select, so it was proved by eqy and waived. M23 and M39
-are the two waivers the table allows.
-
-Six more draws were then appended for the files that had no row or one row.
-Each draw covers one file and gives one control and one datapath row. The
-first five were committed together before any of their rows was run. The
-draw over `uln_chan_mem.sv` was made later, because that file was being
-changed, and was committed before its rows were run.
-
-| Draw | Over | Rows | Test |
-|---|---|---|---|
-| seed 38216, 2 rows | `rtl/enc/uln_enc_core.sv` | M42, M43 | `enc_core_unit` |
-| seed 38217, 2 rows | `rtl/enc/uln_enc_steps.sv` | M44, M45 | `enc_core_unit` |
-| seed 38218, 2 rows | `rtl/fe/uln_harq_lock.sv` | M46, M47 | `fe_unit` |
-| seed 38219, 2 rows | `rtl/harq/uln_harq_pass.sv` | M48, M49 | `harq_unit` |
-| seed 38220, 2 rows | `rtl/seg/uln_dec_seq.sv` | M50, M51 | `seg_chain_unit` (two cores) |
-| seed 38221, 2 rows | `rtl/core/uln_chan_mem.sv` | M52, M53 | `datapath_chan` |
-
-Every one of the twelve rows was killed by its unit's own test on the first
-run, so no new test case was needed and no row was waived. M46, M47, M50 and
-M51 were run again after new assertions for the front end and a change to
-`uln_done_arb.sv` came in, and were killed in the same way.
-
-M32 was first counted as killed, but `harq_unit` had crashed on a null
-handle while it printed the block it waited for after its stall limit, so
-its log ended with `%Error` and no verdict. The testbench now prints its
-`FAIL: watchdog` line before the state dump and prints no block when none is
-outstanding, and the runner reports a run without a verdict as `crashed`.
-On its rerun M32 was killed by that watchdog line, after the bank checks had
-already reported wrong column values.
-
-M34 was removed after the coded-bit writer of `uln_enc_path.sv` moved into
-the shared `uln_group_writer`, which took its line (`if (!rst_n) begin`, one
-of several in the file) out of the file. M40 and M44 change a reset condition
-whose text occurs several times in its file. If that line moves, the row will
-report its line gone.
-
-The table below gives every row with its last result. M01 to M41, except
-M32, are from the last full run of `make mutants`, which passed (36 killed,
-2 survived and waived, every baseline passed). That run counted any failed
-test as a kill. Those rows were not rerun with the verdict rule above, but
-the cause recorded for each of their kills is a check, an assertion or the
-watchdog. M32 and M42 onward are from `scripts/mutants.py run --only` with
-the verdict rule, and the baselines of their tests passed:
+Every row below was killed by a check, an assertion or the cycle watchdog of
+its test, except the two waived rows, which survive as expected. The rows of
+every test except `seg_chain_unit` and `encpath_unit` were last run with
+`scripts/mutants.py run --only` on builds without a 384-lane model, and the
+baselines of those tests passed. M50 and M51 were last run in the same
+way on the 384-lane build of `seg_chain_unit`. The other rows of
+`seg_chain_unit` and the rows of `encpath_unit` are from the last full run of
+`make mutants` on 384-lane builds. That run counted any failed test as a kill,
+and the cause recorded for each of their kills is a check, an assertion or the
+watchdog.
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
@@ -230,31 +207,31 @@ the verdict rule, and the baselines of their tests passed:
 | M02 | `uln_regs.sv:291` | control | `fe_unit` | killed | IRQ_STATUS check |
 | M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration and syndrome checks |
-| M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu` | killed | `a_res_minima` |
-| M06 | `uln_rr_accum.sv:91` | control | `rr_unit` | killed | `a_done_top` |
+| M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu_l32` | killed | worked example minima check |
+| M06 | `uln_rr_accum.sv:91` | control | `rr_unit_l32` | killed | `a_done_top` |
 | M07 | `uln_job_table.sv:337` | datapath | `fe_unit` | killed | kill of a job not named |
 | M08 | `uln_regs.sv:578` | datapath | `fe_unit` | killed | ring register reset values |
 | M09 | `uln_cb_pack.sv:119` | control | `seg_chain_unit` | killed | `a_summary_ready` |
-| M10 | `uln_cnu_upd.sv:50` | control | `datapath_cnu` | killed | `a_latency` |
+| M10 | `uln_cnu_upd.sv:50` | control | `datapath_cnu_l32` | killed | `a_latency` |
 | M12 | `uln_core_issue.sv:180` | control | `core_lanes32` | killed | `a_free_overflow` |
 | M14 | `uln_job_table.sv:400` | control | `fe_unit` | killed | PENDING_ABORT reset values |
 | M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
 | M16 | `uln_core_drain.sv:122` | control | `core_lanes32` | killed | `a_q_ready` |
 | M17 | `uln_cb_concat.sv:159` | control | `seg_chain_unit` | killed | cycle watchdog |
-| M18 | `uln_rr_accum.sv:106` | control | `rr_unit` | killed | `a_done_top` |
+| M18 | `uln_rr_accum.sv:106` | control | `rr_unit_l32` | killed | `a_done_top` |
 | M19 | `uln_seg_emit.sv:95` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M20 | `uln_cb_pack.sv:159` | datapath | `seg_chain_unit` | killed | `a_beat_reserved` |
-| M21 | `uln_cnu_min.sv:124` | datapath | `datapath_cnu` | killed | `a_q_range` |
+| M21 | `uln_cnu_min.sv:124` | datapath | `datapath_cnu_l32` | killed | minimum outputs against the reference arithmetic |
 | M22 | `uln_cb_pack.sv:296` | datapath | `seg_chain_unit` | killed | `a_out_beat_size` |
-| M23 | `uln_llr_scale.sv:240` | datapath | `rr_unit` | survived, waived | proved equivalent by eqy |
+| M23 | `uln_llr_scale.sv:240` | datapath | `rr_unit_l32` | survived, waived | proved equivalent by eqy |
 | M24 | `uln_dma_split.sv:94` | datapath | `dma_unit` | killed | `a_ar_page` |
 | M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
-| M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter` | killed | `a_tag` |
+| M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter_l32` | killed | `a_tag` |
 | M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration and syndrome checks |
-| M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter` | killed | `a_lane_low` |
-| M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit` | killed | `a_piece_shape` |
-| M32 | `uln_harq_reader.sv:53` | control | `harq_unit` | killed | cycle watchdog |
+| M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter_l32` | killed | `a_lane_low` |
+| M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit_l32` | killed | top column against the model |
+| M32 | `uln_harq_reader.sv:53` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M33 | `uln_rm_setup.sv:214` | control | `encpath_unit` | killed | output bytes against the model |
 | M35 | `uln_rm_select.sv:119` | control | `encpath_unit` | killed | cycle watchdog |
 | M36 | `uln_rm_setup.sv:213` | datapath | `encpath_unit` | killed | output bytes against the model |
@@ -263,50 +240,27 @@ the verdict rule, and the baselines of their tests passed:
 | M39 | `uln_tb_segment.sv:395` | datapath | `encpath_unit` | survived, waived | proved equivalent by eqy |
 | M40 | `uln_job_table.sv:360` | control | `fe_unit` | killed | cycle watchdog |
 | M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | cycle watchdog |
-| M42 | `uln_enc_core.sv:152` | control | `enc_core_unit` | killed | `a_read_while_valid` |
-| M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit` | killed | codeword columns against the model |
-| M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit` | killed | cycle watchdog |
-| M45 | `uln_enc_steps.sv:182` | datapath | `enc_core_unit` | killed | codeword columns against the model |
+| M42 | `uln_enc_core.sv:152` | control | `enc_core_unit_l32` | killed | `cw_valid` held until release |
+| M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
+| M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit_l32` | killed | cycle watchdog |
+| M45 | `uln_enc_steps.sv:182` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M46 | `uln_harq_lock.sv:206` | control | `fe_unit` | killed | `a_harq_entry_once` |
 | M47 | `uln_harq_lock.sv:227` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
-| M48 | `uln_harq_pass.sv:220` | control | `harq_unit` | killed | cycle watchdog, after bank column checks |
-| M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit` | killed | bank columns against the model |
+| M48 | `uln_harq_pass.sv:220` | control | `harq_unit_l32` | killed | bank columns against the model |
+| M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
 | M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | `a_start_hold` |
 | M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
-| M52 | `uln_chan_mem.sv:95` | control | `datapath_chan` | killed | `a_fill_rd_idle` |
-| M53 | `uln_chan_mem.sv:131` | datapath | `datapath_chan` | killed | `a_rd_lanes` |
+| M52 | `uln_chan_mem.sv:95` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
+| M53 | `uln_chan_mem.sv:131` | datapath | `chan_mem_unit_l32` | killed | decoder read lanes against the reference |
 
-The split is 25 control rows and 25 datapath rows. By unit: `rtl/fe` 8,
+The split is 24 control rows and 25 datapath rows. By unit: `rtl/fe` 8,
 `rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 12, `rtl/harq` 3 and
-`rtl/enc` 11.
-
-Note that `datapath_chan` leaves the combine port of `uln_chan_mem` idle, so
-a row on a combine-port line would be caught, if at all, only through
-`harq_unit`, which is not the test the table names for that file. Neither
-chan_mem row fell on such a line.
+`rtl/enc` 10.
 
 ## Run time
 
-All runs were made on a shared 8-processor machine. The runs up to M41 used
-`JOBS=4` and `MUTANTS_ROW_JOBS=1`, so at most four compile jobs ran at once,
-while other builds kept the load average between 5 and 18. The runs of M42
-onward used `--jobs 2 --row-jobs 2` at a load average of 20 to 27. The times
-are longer than on an idle machine.
-
-| Run | Rows | Wall-clock time |
-|---|---|---|
-| `scripts/mutants.py run --only` with four baselines | M32, M42 to M51 | 1126 s |
-| `scripts/mutants.py run --only` with one baseline | M52, M53 | 118 s |
-| `make mutants` on the table up to M41, with both proofs stored | M01 to M41, 38 rows | 1309 s |
-| `make mutants` on the table before the new draws | M01 to M31 | 1110 s |
-| `scripts/mutants.py run --only` on the new rows | M32 to M41 | 872 s |
-| `scripts/mutants.py equiv M39` | M39 | 1378 s |
-
-The last run spent its final eight minutes on the seven `encpath_unit` rows
-(230 s to 320 s each), whose 384-lane builds wait for one another across rows.
-The first run includes the M23 proof, which took 993 s because its stored
-proof no longer matched the sources. The M39 proof covers 3,132 partitions of
-`uln_tb_segment` and took 23 minutes with two eqy jobs. Both proofs are
-recorded in `dv/mutants/proofs.tsv`, so `make mutants`, also on a fresh CI
-checkout, reruns one only when its inputs change. Without a matching record
-both run and add about 40 minutes of eqy time beside the rows.
+`make mutants` has not been timed in full on the 32-lane tests, because the
+rows of `seg_chain_unit` and `encpath_unit` still need 384-lane builds. The
+other 36 rows and the baselines of their ten tests took 3,647 s of processor
+time (user and system) on 32-lane builds, run one row at a time with
+`scripts/mutants.py run --only` and an empty ccache.
