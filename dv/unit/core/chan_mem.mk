@@ -36,7 +36,7 @@ run-chan_mem_unit: $(CHAN_MEM_BUILD)/Vtb_chan_mem
 $(CHAN_MEM_BUILD)_l32/Vtb_chan_mem: $(CHAN_MEM_SOURCES)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) $(dir $@) $(DATAPATH_VFLAGS) -GLARGE=0 $(addprefix -f ,$(CHAN_MEM_LISTS)) \
-	  dv/unit/core/chan_mem_bench.sv dv/unit/core/tb_chan_mem.sv --top-module tb_chan_mem \
+	  $(CHAN_MEM_BENCH) --top-module tb_chan_mem \
 	  > $(CHAN_MEM_BUILD)_l32.build.log 2>&1 || { tail -n 30 $(CHAN_MEM_BUILD)_l32.build.log; exit 1; }
 
 build-chan_mem_unit_l32: $(CHAN_MEM_BUILD)_l32/Vtb_chan_mem
