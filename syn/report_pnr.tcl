@@ -1,7 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(ULN_PNR_STAGE)
 load_design $stage.odb $stage.sdc
-set_propagated_clock [all_clocks]
+# the virtual clocks of the ports stay ideal
+set_propagated_clock [get_clocks clk]
 
 # the flow's own extraction of the routed wires, or placement estimates for an earlier stage
 if {$stage == "6_final"} {
