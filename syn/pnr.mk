@@ -5,9 +5,11 @@ PNR_THREADS ?= 4
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_NAME = uln_core_top_pnr$(PNR_LANES)
 
-# The flow is capped at 16 GB of virtual memory, so that a layout leaves room on a 24 GB machine.
-# Detailed routing of the 13-lane core reached 11.8 GB, and a 10 GB cap ended it.
-PNR_MEMORY_KB ?= 16777216
+# Every process of the flow is capped at 20 GB of address space, so that a runaway step cannot take
+# the whole 24 GB machine. The cap is set by detailed routing of the 13-lane core, which reached
+# 11.8 GB resident without a cap and was ended by a 10 GB one. Address space runs above the
+# resident figure, so the cap leaves room over that peak.
+PNR_MEMORY_KB ?= 20971520
 
 # Timing-driven global placement is left off to save run time, because the core meets setup with
 # several hundred picoseconds to spare before placement. The later timing repairs still run.
