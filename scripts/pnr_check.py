@@ -6,6 +6,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 RESET_FANOUT_LIMIT = 64
+UNCONSTRAINED = 1e29
 
 
 class ReportError(Exception):
@@ -41,6 +42,8 @@ def sections(path):
     for line in read_text(path).splitlines():
         if line.startswith("== "):
             title = line[3:].strip()
+            if title in found:
+                raise ReportError(f"{path}: section {title!r} twice")
             found[title] = []
         elif line.strip():
             if title is None:
@@ -101,19 +104,33 @@ def main():
         if drc_errors != 0 or drc_listed != 0:
             failures.append("router DRC violations")
 
-        found = sections(reports / "uln_pnr.rpt")
+        # The layout report is written after the flow's final report, so an older one is left
+        # from an earlier run.
+        layout_report = reports / "uln_pnr.rpt"
+        found = sections(layout_report)
+        if layout_report.stat().st_mtime < (logs / "6_report.json").stat().st_mtime:
+            raise ReportError(f"{layout_report} is older than the layout it reports")
 
         # slack per corner
         title = "slack per corner (ps)"
         matches = parse(section(found, title), title, {
             "slack": rf"(\w+) (setup|hold) worst {number} tns {number}",
-            "path": r"\w+ (setup|hold) path \S+ to \S+",
+            "path": r"(\w+) (setup|hold) path \S+ to \S+",
         })
-        slack = {(m[1], m[2]): (float(m[3]), float(m[4])) for m in matches.get("slack", [])}
+        slack = {}
+        for match in matches.get("slack", []):
+            key = (match[1], match[2])
+            if key in slack:
+                raise ReportError(f"{match[2]} slack at {match[1]} twice")
+            slack[key] = (float(match[3]), float(match[4]))
+        paths = {(match[1], match[2]) for match in matches.get("path", [])}
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 if (corner, check) not in slack:
                     raise ReportError(f"no {check} slack at {corner}")
+                # OpenSTA gives an infinite worst slack when nothing is constrained
+                if (corner, check) not in paths or abs(slack[(corner, check)][0]) >= UNCONSTRAINED:
+                    raise ReportError(f"no constrained {check} path at {corner}")
             worst, tns = slack[(corner, "setup")]
             hold, hold_tns = slack[(corner, "hold")]
             print(f"{corner}: WNS {min(worst, 0.0):.1f} ps (worst setup slack {worst:.1f}), "
@@ -162,6 +179,20 @@ def main():
             failures.append("rst_n port not buffered")
         if int(tree[3]) > RESET_FANOUT_LIMIT:
             failures.append(f"rst_n tree net with fanout above {RESET_FANOUT_LIMIT}")
+
+        # hold buffers, reported for comparison between layouts and not a criterion
+        title = "hold buffers per unit"
+        matches = parse(section(found, title), title, {
+            "total": r"total\s+(\d+)",
+            "unit": r"(\S+)\s+(\d+)",
+        })
+        if len(matches.get("total", [])) != 1:
+            raise ReportError("no hold buffer total")
+        total = int(matches["total"][0][1])
+        units = [(match[1], int(match[2])) for match in matches.get("unit", [])]
+        if sum(count for _, count in units) != total:
+            raise ReportError(f"hold buffers per unit do not add up to the total {total}")
+        print(f"hold buffers {total}: " + ", ".join(f"{unit} {count}" for unit, count in units))
     except ReportError as err:
         print(f"FAIL: {err}")
         return 1
