@@ -1,5 +1,9 @@
 proc unit_of {name} {
   set top [lindex [split $name "/"] 0]
+  # buffers that repair_design put at the top level of a flat netlist
+  if {[regexp {^(gain|split|wire|load_slew|max_cap|max_length|fanout|rebuffer|buffer)[0-9]+$} $top]} {
+    return top_buffers
+  }
   foreach {pattern unit} {
     {*u_core*} core
     {*u_fe*} front_end
@@ -111,8 +115,8 @@ proc macro_input_pins {} {
 }
 
 # reset paths
-# rst_n has no buffer tree before placement, so its paths to registers and macros are listed and
-# then left out of every setup section. Its paths to output ports stay in, timed with the input
+# The reset tree is built at placement, so the paths of rst_n to registers and macros are listed
+# and then left out of every setup section. Its paths to output ports stay in, timed with the input
 # delay the SDC gives rst_n.
 proc report_reset_paths {out} {
   set reset_sinks [concat [all_registers -data_pins] [macro_input_pins]]
@@ -181,16 +185,23 @@ proc report_setup {out title} {
   puts $out "endpoints listed [llength $paths] (limit $path_limit)"
 
   array set fail_count {}
+  array set unit_worst {}
+  array set unit_tns {}
   array set worst_path {}
   array set seen {}
   foreach path_end $paths {
     set unit [unit_of [get_full_name [get_property $path_end endpoint]]]
+    set slack [get_property $path_end slack]
     if {![info exists fail_count($unit)]} {
       set fail_count($unit) 0
+      set unit_worst($unit) $slack
+      set unit_tns($unit) 0.0
       set worst_path($unit) {}
     }
-    if {[get_property $path_end slack] < 0} {
+    set unit_worst($unit) [expr {min($unit_worst($unit), $slack)}]
+    if {$slack < 0} {
       incr fail_count($unit)
+      set unit_tns($unit) [expr {$unit_tns($unit) + $slack}]
     }
     # one path per pair of buses, bit indices aside
     set key [regsub -all {\[[0-9]+\]} "[get_full_name [get_property $path_end startpoint]] \
@@ -199,6 +210,12 @@ proc report_setup {out title} {
       set seen($key) 1
       lappend worst_path($unit) $path_end
     }
+  }
+
+  puts $out "\n-- endpoints per unit, $title (worst slack and tns in ps over the endpoints listed)"
+  foreach unit [lsort [array names fail_count]] {
+    puts $out [format "%-16s worst %9.1f tns %12.1f failing %7d" $unit $unit_worst($unit) \
+      $unit_tns($unit) $fail_count($unit)]
   }
 
   puts $out "\n-- worst paths per endpoint unit, $title (slack ps, cells on the path)"
