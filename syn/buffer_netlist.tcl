@@ -93,8 +93,14 @@ link_design $top
 read_sdc $::env(SDC_FILE)
 
 # same repair as the core report
+# The top's own ports get the buffers the flow puts on them at placement, because repair_design
+# leaves a net driven by an input port alone. rst_n would otherwise drive every reset tree root
+# and both cores from the port.
 set_dont_use $::env(DONT_USE_CELLS)
 set cells_before [sta::network_leaf_instance_count]
+if {$::env(ULN_BUFFER) == "rest"} {
+  buffer_ports
+}
 repair_design -pre_placement
 puts [format "buffered %s: %d cells before, %d after repair_design -pre_placement" $top $cells_before \
   [sta::network_leaf_instance_count]]
