@@ -120,7 +120,7 @@ proc macro_input_pins {} {
 # delay the SDC gives rst_n.
 proc report_reset_paths {out} {
   set reset_sinks [concat [all_registers -data_pins] [macro_input_pins]]
-  puts $out "\n== reset paths to registers before placement (rst_n unbuffered, left out below)"
+  puts $out "\n== reset paths to registers (reset tree built at placement, left out below)"
   foreach path_end [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
     -corner WC] {
     puts $out [format "worst rst_n slack %.1f ps to %s" [get_property $path_end slack] \
