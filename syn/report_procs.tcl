@@ -1,7 +1,7 @@
 proc unit_of {name} {
   set top [lindex [split $name "/"] 0]
-  # buffers that repair_design put at the top level of a flat netlist
-  if {[regexp {^(gain|split|wire|load_slew|max_cap|max_length|fanout|rebuffer|buffer)[0-9]+$} $top]} {
+  # port buffers and repair buffers at the top level of a flat netlist
+  if {[regexp {^(input|output|gain|split|wire|load_slew|max_cap|max_length|fanout|rebuffer|buffer)[0-9]+$} $top]} {
     return top_buffers
   }
   foreach {pattern unit} {
