@@ -3,7 +3,7 @@
 TB_SPEC_TESTS := spec_slot_limit spec_arb_carry spec_disabled_ring spec_fetch_drop \
 	spec_harq_invalid_first spec_irq_disabled spec_abort_fetch spec_cycles \
 	spec_harq_wait_kill spec_harq_inv_positions spec_harq_ring_wait spec_abort_write_held \
-	spec_harq_wait_order spec_min_rings
+	spec_harq_wait_order spec_min_rings spec_harq_opcode_order
 
 TESTS += $(addprefix tb_,$(TB_SPEC_TESTS))
 

@@ -15,6 +15,7 @@
       "spec_abort_write_held": test_spec_abort_write_held();
       "spec_harq_wait_order": test_spec_harq_wait_order();
       "spec_min_rings": test_spec_min_rings();
+      "spec_harq_opcode_order": test_spec_harq_opcode_order();
       default: found = 1'b0;
     endcase
   endtask
@@ -852,4 +853,77 @@
     env.read_reg("ULN_REG_CPL_PROD", value);
     env.check(value == 16 % 2, $sformatf("CPL_PROD %0d after 16 records in a ring of 2", value));
     env.expect_reg("ULN_REG_IRQ_PENDING", 16);
+  endtask
+
+  // a HARQ job that fails validation: descriptor error, HARQ_INVALID clear, BLOCKS 0
+  task automatic spec_harq_desc_error(uln_tb_vec vec, int ring, int pid, string label, string key,
+                                      longint value, ref uln_tb_job jobs[$]);
+    uln_tb_job job = harq_job(vec, ring, pid, label);
+    job.overrides[key] = value;
+    job.expect_kind = EXPECT_STATUS;
+    job.exp_status = int'(hdr("ULN_ST_DESC_ERROR"));
+    job.exp_harq_invalid = 0;
+    job.no_data = 1;
+    env.check(env.build_status(job) == job.exp_status, $sformatf(
+              "%s: testbench rule gives 0x%02h", label, env.build_status(job)));
+    env.post(job);
+    jobs.push_back(job);
+  endtask
+
+  // The OPCODE check comes before the invalid-process check, and a HARQ job ending with a
+  // descriptor error leaves the table as it was.
+  task automatic test_spec_harq_opcode_order();
+    uln_tb_vec pair[$];
+    uln_tb_job job;
+    uln_tb_job errors[$];
+    uln_tb_job invalid[$];
+    int pid = 40;
+    int other = 41;
+
+    harq_vectors("harq.vec", 10, pair);
+    harq_start(pair[0]);
+
+    // a killed first transmission enters the process
+    harq_read_kill(pair[0], pid, "first transmission killed by a read error", job);
+    env.wait_job(job, 200_000);
+    harq_table('{pid}, "after the kill");
+
+    // invalid OPCODE on the process in the table
+    spec_harq_desc_error(pair[1], 1, pid, "combining, OPCODE 0", "op", 0, errors);
+    spec_harq_desc_error(pair[1], 1, pid, "combining, OPCODE 3", "op", 3, errors);
+    spec_harq_desc_error(pair[0], 2, pid, "first transmission, OPCODE 3", "op", 3, errors);
+
+    // valid OPCODE, same process
+    spec_invalid_job(pair[1], pid, "combining, valid fields", "", 0, job);
+    invalid.push_back(job);
+    spec_invalid_job(pair[1], pid, "combining, QM 3", "qm", 3, job);
+    invalid.push_back(job);
+    env.drain(200_000, "OPCODE order");
+    harq_table('{pid}, "after the invalid OPCODE jobs");
+
+    // other descriptor errors of HARQ jobs
+    spec_harq_desc_error(pair[0], 2, pid, "first transmission, MAX_ITER 0", "max_iter", 0, errors);
+    spec_harq_desc_error(pair[1], 2, other, "combining on a valid process, QM 3", "qm", 3, errors);
+    spec_harq_desc_error(pair[0], 3, other, "first transmission on a valid process, TBS 28",
+                         "tbs", 28, errors);
+    env.drain(200_000, "HARQ jobs with descriptor errors");
+    harq_table('{pid}, "after the descriptor errors");
+
+    // the entry still rejects combining
+    spec_invalid_job(pair[1], pid, "combining after the descriptor errors", "", 0, job);
+    invalid.push_back(job);
+    env.drain(200_000, "combining after the descriptor errors");
+    harq_table('{pid}, "after the last combining job");
+
+    foreach (errors[i]) begin
+      env.check(errors[i].done && env.field(errors[i], "blocks") == 0, $sformatf(
+                "%s: BLOCKS %0d, 0 expected", errors[i].name(), env.field(errors[i], "blocks")));
+    end
+    foreach (invalid[i]) begin
+      env.check(invalid[i].done && env.field(invalid[i], "blocks") == 0, $sformatf(
+                "%s: BLOCKS %0d, 0 expected", invalid[i].name(), env.field(invalid[i], "blocks")));
+    end
+
+    env.write_reg("ULN_REG_HARQ_INV_CLEAR", pid);
+    harq_table('{}, "after the clear");
   endtask
