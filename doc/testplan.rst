@@ -648,6 +648,81 @@ bare build.
      - The same encode with WREADY held low in the middle of a coded burst (ID 5), then reset. Reset values with an access in the first cycle after reset, no burst for 500 cycles, then the long encode, four encodes and a decode match the model.
      - ``g_coded.c_reset_in_coded_write``, ``g_records.c_first_record_after_busy_reset``
      - R3 on the encode path
+   * - ``tb_spec_slot_limit``
+     - 32
+     - With the completion ring disabled, JOB_SLOTS plus four jobs over two rings. Fetch must stop at JOB_SLOTS with CPL_PROD at 0, and QUIESCE must not complete while the slots are taken. Once the records are released the quiesce must end with exactly JOB_SLOTS descriptors consumed, and the remaining four complete on resume.
+     -
+     - job slot limit, quiesce with full slots
+   * - ``tb_spec_arb_carry``
+     - 32
+     - Three weighted rings and one strict ring, with fetch stopped at JOB_SLOTS inside a weighted run. Strict jobs are posted and the weights are changed under the open run. The fetch order must follow the weighted round robin of the specification from some starting pointer, and the run must carry across the weight change and the strict grants.
+     -
+     - weighted priority shares, strict queues
+   * - ``tb_spec_disabled_ring``
+     - 32
+     - A ring is disabled while its job holds a slot. The job runs on, an abort of a job in a slot of the disabled ring still kills it, an abort of an unposted sequence number is refused, and enabling the ring again restarts CONS and SEQ at 0 and keeps PROD.
+     -
+     - ring disable with a job in flight
+   * - ``tb_spec_fetch_drop``
+     - 32
+     - A descriptor read held at the memory while its ring is disabled, then a fetch error with more descriptors of the ring in flight. The dropped jobs never complete, every slot is free again afterwards (JOB_SLOTS fetches fill), and the ring starts again from sequence number 0.
+     -
+     - dropped fetches give back their slots
+   * - ``tb_spec_harq_invalid_first``
+     - 32
+     - Process 26 enters the table through a pending abort. Combining jobs on it with valid fields, MAX_ITER 0, QM 3, TBS 28 and Zc above ``LANES`` all complete HARQ invalid with BLOCKS 0, and HARQ jobs with descriptor errors leave the table unchanged. The entry stays while a first transmission writes its soft buffer and leaves with its record.
+     -
+     - invalid-process check before the field checks
+   * - ``tb_spec_irq_disabled``
+     - 32
+     - With COAL_COUNT and COAL_TIMER both 0, three records raise IRQ_PENDING to 3 and never set COMPLETION or ``irq``. Setting COAL_COUNT to IRQ_PENDING fires the interrupt, and clearing COMPLETION resets IRQ_PENDING and drops ``irq``.
+     -
+     - interrupt coalescing thresholds
+   * - ``tb_spec_abort_fetch``
+     - 32
+     - An abort while the descriptor read is open is pending and is consumed when the descriptor is copied into a slot. A sweep then moves the abort across the copy, and every outcome (pending or killed) must give status aborted.
+     -
+     - abort at the fetch
+   * - ``tb_spec_cycles``
+     - 32
+     - CYCLES of each record is bounded from below and above by port events: the PROD write and the descriptor read address for the fetch request, and the job's last write response and its record address for the commit point. The record address must follow the last write response.
+     -
+     - CYCLES field
+   * - ``tb_spec_harq_wait_kill``
+     - 32
+     - A combining job waiting for process 28, held by a first transmission with HARQ write responses 3,000 cycles late, is aborted (outcome killed). It must complete aborted and enter the process, and the holder's record clears the entry only if it comes after the killed job's.
+     -
+     - abort of a job waiting for its process
+   * - ``tb_spec_harq_inv_positions``
+     - 32
+     - Eight first transmissions killed by read errors fill HARQ_INV_ENTRY 0 to 7 in order. A kill on a process already in the table does not wait, a kill needing an entry waits with GLOBAL_ERROR bit 1 and IRQ_STATUS.HARQ_INV_FULL set again every cycle, the freed position takes it, cleared positions read 0 and the lowest free position is taken next.
+     -
+     - invalid-process table positions, table full
+   * - ``tb_spec_harq_ring_wait``
+     - 32
+     - A combining job waits for process 90 behind a slow first transmission, with three jobs behind it in its ring and one job in another ring. The jobs behind it must read their input after it, and the job of the other ring before it.
+     -
+     - ring order behind a waiting HARQ job
+   * - ``tb_spec_abort_write_held``
+     - 32
+     - The response of a payload write is held and the job is aborted (outcome killed). Its record must not be written until the held response is returned, and its address must follow that response.
+     -
+     - abort with a payload write open
+   * - ``tb_spec_harq_wait_order``
+     - 32
+     - A combining job and then a first transmission on process 96 both wait for a slow holder. They must read their input in the order in which they were copied into slots.
+     -
+     - order of jobs waiting on one process
+   * - ``tb_spec_min_rings``
+     - 32
+     - Sixteen jobs over four descriptor rings of two entries and a completion ring of two entries, with ready at 80 percent and latency up to 16. Every job completes, and CONS, SEQ, CPL_PROD and IRQ_PENDING end at their wrapped values.
+     -
+     - rings of the smallest size
+   * - ``tb_spec_harq_opcode_order``
+     - 32
+     - Process 40 enters the table through a read-error kill. Combining jobs on it with OPCODE 0 and 3, and a first transmission with OPCODE 3, complete with descriptor error, BLOCKS 0 and HARQ_INVALID clear, while combining jobs with a valid OPCODE complete HARQ invalid with BLOCKS 0. HARQ jobs with MAX_ITER 0, QM 3 or TBS 28, on process 40 and on process 41, complete with descriptor error and HARQ_INVALID clear, the table holds only 40 afterwards, and a later combining job on 40 still completes HARQ invalid.
+     -
+     - OPCODE check before the invalid-process check, descriptor errors of HARQ jobs
 
 Unit tests of the core and the combiner
 ---------------------------------------
