@@ -855,7 +855,7 @@
     env.expect_reg("ULN_REG_IRQ_PENDING", 16);
   endtask
 
-  // a HARQ job that fails validation: descriptor error, HARQ_INVALID clear, BLOCKS 0
+  // a HARQ job that fails validation: descriptor error and HARQ_INVALID clear
   task automatic spec_harq_desc_error(uln_tb_vec vec, int ring, int pid, string label, string key,
                                       longint value, ref uln_tb_job jobs[$]);
     uln_tb_job job = harq_job(vec, ring, pid, label);
@@ -875,7 +875,8 @@
   task automatic test_spec_harq_opcode_order();
     uln_tb_vec pair[$];
     uln_tb_job job;
-    uln_tb_job errors[$];
+    uln_tb_job opcode_errors[$];
+    uln_tb_job field_errors[$];
     uln_tb_job invalid[$];
     int pid = 40;
     int other = 41;
@@ -889,9 +890,10 @@
     harq_table('{pid}, "after the kill");
 
     // invalid OPCODE on the process in the table
-    spec_harq_desc_error(pair[1], 1, pid, "combining, OPCODE 0", "op", 0, errors);
-    spec_harq_desc_error(pair[1], 1, pid, "combining, OPCODE 3", "op", 3, errors);
-    spec_harq_desc_error(pair[0], 2, pid, "first transmission, OPCODE 3", "op", 3, errors);
+    spec_harq_desc_error(pair[1], 1, pid, "combining, OPCODE 0", "op", 0, opcode_errors);
+    spec_harq_desc_error(pair[1], 1, pid, "combining, OPCODE 3", "op", 3, opcode_errors);
+    spec_harq_desc_error(pair[0], 2, pid, "first transmission, OPCODE 3", "op", 3,
+                         opcode_errors);
 
     // valid OPCODE, same process
     spec_invalid_job(pair[1], pid, "combining, valid fields", "", 0, job);
@@ -902,10 +904,12 @@
     harq_table('{pid}, "after the invalid OPCODE jobs");
 
     // other descriptor errors of HARQ jobs
-    spec_harq_desc_error(pair[0], 2, pid, "first transmission, MAX_ITER 0", "max_iter", 0, errors);
-    spec_harq_desc_error(pair[1], 2, other, "combining on a valid process, QM 3", "qm", 3, errors);
+    spec_harq_desc_error(pair[0], 2, pid, "first transmission, MAX_ITER 0", "max_iter", 0,
+                         field_errors);
+    spec_harq_desc_error(pair[1], 2, other, "combining on a valid process, QM 3", "qm", 3,
+                         field_errors);
     spec_harq_desc_error(pair[0], 3, other, "first transmission on a valid process, TBS 28",
-                         "tbs", 28, errors);
+                         "tbs", 28, field_errors);
     env.drain(200_000, "HARQ jobs with descriptor errors");
     harq_table('{pid}, "after the descriptor errors");
 
@@ -915,10 +919,14 @@
     env.drain(200_000, "combining after the descriptor errors");
     harq_table('{pid}, "after the last combining job");
 
-    foreach (errors[i]) begin
-      env.check(errors[i].done && env.field(errors[i], "blocks") == 0, $sformatf(
-                "%s: BLOCKS %0d, 0 expected", errors[i].name(), env.field(errors[i], "blocks")));
+    // C cannot be computed when the OPCODE check fails first
+    foreach (opcode_errors[i]) begin
+      env.check(opcode_errors[i].done && env.field(opcode_errors[i], "blocks") == 0, $sformatf(
+                "%s: BLOCKS %0d, 0 expected", opcode_errors[i].name(), env.field(
+                opcode_errors[i], "blocks")));
     end
+    foreach (field_errors[i])
+      env.check(field_errors[i].done, $sformatf("%s not completed", field_errors[i].name()));
     foreach (invalid[i]) begin
       env.check(invalid[i].done && env.field(invalid[i], "blocks") == 0, $sformatf(
                 "%s: BLOCKS %0d, 0 expected", invalid[i].name(), env.field(invalid[i], "blocks")));
