@@ -152,7 +152,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Full default build at 450 MHz, slow corner | not measured on the current RTL, because the 384-lane core of the current RTL has not been synthesized (see known issues) | no negative slack | `make synth` |
 | Top without cores, slow corner, before placement | 942,509 cells, 160,616 um2; worst slack +125.1 ps (`rst_n` to the AXI-Lite valid outputs), data paths +787.4 ps and better | no negative slack | `make synth-top-rest` |
 | One core at 128 lanes, slow corner, after pre-placement buffering | 298,175 cells, 117 macros; worst slack +842.5 ps (core RTL before the narrowed scheduler read queue) | no negative slack | `make synth-core SYN_CORE_LANES=128` |
-| One core at 13 lanes, synthesized | 52,539 cells, of which the layer scheduler 13,770 | below 40,000, for a layout of the whole core | `make synth-core SYN_CORE_LANES=13` |
+| One core at 13 lanes, synthesized | 49,094 cells, of which the layer scheduler 12,461; worst slack +906.8 ps after pre-placement buffering | below 40,000, for a layout of the whole core | `make synth-core SYN_CORE_LANES=13` |
 | Layout of one core at 13 lanes after global routing, WC and BC | 75,506 standard cells and 19 macros, every net routed globally without overflow; worst setup slack +0.5 ps, worst hold slack +0.7 ps (core RTL without the registered bank writes, candidate reads and narrowed scheduler queue) | no negative slack | `make pnr` (the flow's `5_1_grt.json`) |
 | Layout after detailed routing | not measured, because detailed routing has not finished (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test on the synthesized 13-lane netlist of that layout, started from X | control outputs known for 40 cycles after one cycle of reset; 9 of 9 blocks match the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
@@ -170,12 +170,6 @@ on the current RTL.
 - `make synth` has no result on the current RTL, because its 384-lane core
   has not been synthesized (about two hours and 6 GB). `make synth-flat`
   does not fit a 24 GB machine.
-- The 384-lane core may miss 450 MHz on its RAM control nets, which fan out
-  to 48 to 134 macro pins and partly come through logic. They are not
-  registered in the RAM wrapper, because every caller would then have to
-  present its controls a cycle early.
-- The linked report of `make synth` times the core unbuffered, because
-  OpenSTA cannot buffer, so its core paths read worse than the core report.
 - The power of the core's candidate reads, made in every cycle including
   stalls, has not been estimated.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`. The 200 ps
@@ -185,11 +179,12 @@ on the current RTL.
   13-lane core did not finish in the memory left on a shared 24 GB machine
   (it had reached 11.8 GB). The slack of +0.5 ps after global routing may
   turn negative once routed.
-- The 13-lane core is 52,539 cells, above the 40,000 at which a block is
-  placed whole, and the current core RTL has not been placed.
-- Most of the 11,796 hold buffers of the 13-lane layout sit behind input
-  ports, because the minimum input delay of `syn/constraint.sdc` leaves out
-  the clock insertion delay of the driving flop.
+- The 13-lane core is 49,094 cells, above the 40,000 at which a block is
+  placed whole, because the layer scheduler's code tables do not shrink
+  with the lane count. The current core RTL has not been placed.
+- The port delays are referenced to virtual clocks that carry the clock
+  insertion delay of the SoC registers, but no layout has run with them, so
+  the hold buffers they save are not measured.
 - Filling a bank and running its HARQ pass in series takes 1,480 cycles at
   the top level, 4 more than half a block time. Blocks still reach the cores
   1,005 cycles apart because the pass overlaps the next fill.
@@ -212,11 +207,6 @@ on the current RTL.
 - Arms that are a bare `return` are excluded from coverage, because
   Verilator 5.052 counts an arm after its statement. Package functions carry
   no coverage points.
-- An undriven implicit net in a bound cover module only warns, because the
-  testbench build passes `-Wno-fatal`.
-- The mutant table runs rows of `uln_chan_mem.sv` against `datapath_chan`,
-  which leaves the combine port idle, so a combine-port row could survive a
-  fault that `chan_mem_unit` catches.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70
   minutes, and a change to any file of their hierarchy reruns them in CI.
 - The CI command takes 36 minutes on 8 processors, above the half hour
