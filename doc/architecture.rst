@@ -757,42 +757,51 @@ Synthesis and layout
 --------------------
 
 ``make synth``, ``make synth-core``, ``make synth-top-rest`` and
-``make pnr`` share ``syn/config.mk`` and ``syn/constraint.sdc``: ASAP7, one
-clock of 2,222 ps (450 MHz), and an I/O budget of 40 percent of the period
-on each side with a minimum delay of 5 percent (111 ps). ``rst_n`` has an
-input delay of 200 ps, the budget of the reset-to-output paths through the
-AXI-Lite ready and valid outputs. Synthesis is timed at the slow corner.
+``make pnr`` share ``syn/config.mk`` and ``syn/constraint.sdc``: ASAP7 and one
+clock of 2,222 ps (450 MHz). Every port is timed against a register in the
+SoC, and each side of a port gets 40 percent of the period, with a minimum
+delay of 5 percent (111 ps). Those registers are modelled by two virtual
+clocks whose latency is the insertion delay of a clock tree as deep as the
+block's own (320 ps at BC and 470 ps at WC for the 13-lane core). Inputs are
+launched with the late latency for setup and the early one for hold, and
+outputs are captured with the late latency. The block clock carries the same
+470 ps while it is ideal, so figures before the clock tree keep the
+40 percent budget, and the flow replaces it with the real tree once the
+clock is propagated. ``rst_n`` has an input delay of 200 ps, the budget of
+the reset-to-output paths through the AXI-Lite ready and valid outputs.
+Synthesis is timed at the slow corner.
 
 The two-core build synthesized flat does not fit a 24 GB machine, so
-``make synth`` synthesizes the 384-lane core (``uln_core_top``) and the top
-with both cores as black boxes on their own, and OpenSTA links the two
-netlists into ``uln_top`` with no black box left. Both cores are one module
-with the core number as a tied input, so one core netlist stands for both.
-``make synth`` passes only if the core report and the linked report both
-meet timing.
+``make synth`` synthesizes the core (``uln_core_top``) and the top with both
+cores as black boxes on their own, at ``SYN_LANES`` lanes (384 by default).
+Both cores are one module with the core number as a tied input, so one core
+netlist stands for both. Synthesis leaves every net unbuffered, and a net
+into tens of RAM macro pins then shows about a nanosecond that the flow
+removes at floorplan and placement. Both netlists are therefore buffered by
+``repair_design -pre_placement`` (fanout, slew and capacitance, no wire load
+and no sizing for timing), the top after ``buffer_ports`` as the flow does at
+placement, and OpenSTA links the two buffered netlists into ``uln_top`` with
+no black box left and times every path, including those across the core
+ports. ``rst_n`` paths to registers and macros are listed and left out,
+because the reset tree is built at placement, and its paths to outputs are
+timed with the reset input delay. ``make synth`` passes or fails on the
+linked figure. ``make synth-link`` repeats the buffering and link on the
+netlists named by ``SYN_CORE_NETLIST`` and ``SYN_REST_NETLIST``.
+``make synth-core`` times one core as synthesized and after the same
+buffering, and the second figure decides whether it passes. The procedures
+shared by the reports are in ``syn/report_procs.tcl``.
 
-Synthesis leaves every net unbuffered, and a net into tens of RAM macro pins
-then shows about a nanosecond that the flow removes at floorplan and
-placement. ``syn/report_synth.tcl`` therefore times a core netlist twice,
-as synthesized and after ``repair_design -pre_placement``, which buffers the
-unplaced netlist for fanout, slew and capacitance with no wire load and no
-sizing for timing. The second figure decides whether ``make synth-core`` passes. OpenSTA cannot buffer, so the linked report of
-``make synth`` times both netlists as synthesized, names the core netlist it
-linked, and quotes the core's two figures from the core report under their
-own label. The procedures shared by the three reports are in
-``syn/report_procs.tcl``.
-
-At 128 lanes (``make synth-core SYN_CORE_LANES=128``, core RTL before the
-narrowed scheduler read queue) buffering raises the worst slack from
-+522.0 ps to +842.5 ps, both at the channel bank ports, and the worst RAM
-control pins are the APP read enable at +1,874.7 ps and the sign RAM at
-+1,872.0 ps. Two groups of RAM controls are driven through logic: the APP
-and sign write enable (the update valid gated by the stop, about 72 macros
-at 384 lanes), and the channel bank read address and enable, which come
-from the issue decision through the next candidate into 48 macros per bank.
-They are not registered inside the RAM wrapper, because the wrapper has no
-reset for a registered read enable and every caller would have to present
-its controls a cycle early.
+Every macro write enable and address of the APP and sign memories comes
+straight from a flop. ``uln_ram_1r1w`` with ``WR_REG`` set takes the write
+enable and address a cycle ahead of the data and holds them in flops (the
+enable and the row selects reset). The core presents them from the update
+stage's next valid and tag and the termination unit's next stop value, so
+the write lands in the same cycle as before. The channel bank is read every
+cycle for the entry queued behind the candidate, with its enable in a flop
+of its own, and the bank output register takes the word only when that entry
+becomes the candidate (``rd_take``), so the issue decision no longer reaches
+the bank pins. The bank address and enable still pass through the select
+between the fill, combine and decoder reads in ``uln_chan_mem``.
 
 Layout
 ~~~~~~
@@ -803,7 +812,7 @@ the smallest lane count at which the per-edge sign RAM and the Q RAM hold
 more than 4,096 bits and are mapped to register-file macros. At 8 lanes
 both stay flip-flops and the core is larger, so the smallest core that
 keeps every RAM in a macro is placed. The flow runs on four threads
-(``PNR_THREADS``) under a 16 GB virtual memory cap, with timing-driven
+(``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
 global placement off.
 The timing repairs after placement, after the clock tree and after global
 routing run as the flow sets them, on both corners.
