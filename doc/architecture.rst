@@ -613,9 +613,12 @@ Nearly all of a core scales with ``LANES``. The layer scheduler grows only
 through the lifting sizes it has to serve: its shifts, rotations and fill
 bounds are as wide as the largest lifting size that fits (4 bits at 13
 lanes, 9 at 384), and its 20-entry read queue holds 36 bits per entry at 13
-lanes and 56 at 384. The 384-lane core has not been synthesized on the
-current RTL. At 13 lanes the core is 52,539 cells
-(``make synth-core SYN_CORE_LANES=13``).
+lanes and 56 at 384. Every other field that holds a shift, rotation or
+fill bound is as wide as ``LANES`` needs, and so are the unload's rotation
+table and bit count. At 13 lanes the core is 49,094 cells
+(``make synth-core SYN_CORE_LANES=13``). The code tables of the scheduler do
+not depend on ``LANES`` and keep it above the 40,000 cells at which a block
+is placed whole.
 
 .. list-table::
    :header-rows: 1
@@ -624,34 +627,29 @@ current RTL. At 13 lanes the core is 52,539 cells
      - Cells
      - Made of
    * - layer scheduler (``u_sched``) and read queue
-     - 13,770
+     - 12,461
      - the code table lookups, the shift reduction and the read-order pipeline
    * - drain (``u_drain``)
-     - 6,935
+     - 9,725
      - the update stage and the four latched results in flops
    * - minimum search (``u_min``)
-     - 6,425
+     - 6,454
      - per lane the old-message subtraction, saturation, min1, min2, index and sign tracking with the offset, over two pipeline stages
    * - unload (``u_unload``)
-     - 5,734
+     - 3,777
      - per-column rotations and the result buffer
    * - CB CRC (``u_crc``)
-     - 4,142
+     - 4,144
      - the CRC update over one column per cycle for each selectable polynomial
    * - issue (``u_issue``)
-     - 4,140
+     - 3,954
      - the forwarded APP and sign words, the shifter input select, the old-message pipeline, scoreboard, free list and candidate registers
    * - channel banks (``u_chan_mem``)
-     - 3,997
+     - 3,990
      - two banks, filler and written masks, the read return muxes and the output register
    * - shifter, block control, termination and RAM macros
-     - 7,396
+     - 4,589
      - the rest
-
-The unload keeps its 68-column rotation table at the full 9-bit shift
-width, although 13 lanes need 4 bits. The core is synthesized one module at
-a time, so the constant upper bits that the scheduler hands the issue at 13
-lanes are not removed inside the issue.
 
 Size of the top without its cores
 ---------------------------------
@@ -856,8 +854,11 @@ these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
 Hold repair
 ~~~~~~~~~~~
 
-The hold repair after the clock tree of the 13-lane layout inserts 11,796
-buffers, on a core RTL without the registered channel-bank writes, the
+The figures below are from a layout made with the earlier port constraints,
+whose minimum input delay was counted from the ideal clock edge. The
+virtual clocks of ``syn/constraint.sdc`` model the insertion delay that was
+missing, and no layout has run with them yet. The hold repair after the
+clock tree of that 13-lane layout inserts 11,796 buffers, on a core RTL without the registered channel-bank writes, the
 candidate reads and the narrowed scheduler read queue
 (``make pnr-report PNR_STAGE=4_cts`` on the ``make pnr`` run). Most sit on
 paths from the block's input ports. The minimum input delay of 111 ps is
