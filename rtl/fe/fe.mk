@@ -35,6 +35,6 @@ build-fe_unit: $(foreach slots,$(FE_SLOTS),$(FE_BUILD)/slots$(slots)/Vuln_job_fe
 
 run-fe_unit: $(foreach slots,$(FE_SLOTS),$(FE_BUILD)/slots$(slots)/Vuln_job_fe_tb)
 	set -o pipefail; for slots in $(FE_SLOTS); do \
-	  $(FE_BUILD)/slots$$slots/Vuln_job_fe_tb +verilator+seed+$(FE_SEED) | tee $(FE_BUILD)/slots$$slots.log; \
+	  $(FE_BUILD)/slots$$slots/Vuln_job_fe_tb +verilator+seed+$(FE_SEED) $(UNIT_PLUSARGS) | tee $(FE_BUILD)/slots$$slots.log; \
 	  grep -qx PASS $(FE_BUILD)/slots$$slots.log || exit 1; \
 	done

@@ -35,7 +35,7 @@ run-seg_crc_unit: $(BUILD)/seg_crc_unit/Vtb
 # parameters of every job against py3gpp's segmentation and the rate-matching formulas
 run-seg_calc_unit: $(BUILD)/seg_calc_unit/Vtb
 	$(PYTHON) dv/unit/seg/seg_cases.py --seed 1 --out $(BUILD)/seg_calc_unit/cases.txt
-	set -o pipefail; $< +cases=$(BUILD)/seg_calc_unit/cases.txt | tee $(BUILD)/seg_calc_unit/run.log
+	set -o pipefail; $< +cases=$(BUILD)/seg_calc_unit/cases.txt $(UNIT_PLUSARGS) | tee $(BUILD)/seg_calc_unit/run.log
 	grep -q '^PASS' $(BUILD)/seg_calc_unit/run.log
 
 # calculator, sequencer and concatenator with stand-in cores, fill path and memory, once with
@@ -43,11 +43,11 @@ run-seg_calc_unit: $(BUILD)/seg_calc_unit/Vtb
 # job after reset killed at dispatch
 run-seg_chain_unit: $(BUILD)/seg_chain_unit/Vtb
 	$(PYTHON) dv/unit/seg/chain_cases.py --seed 1 --jobs 80 --out $(BUILD)/seg_chain_unit/cases.txt
-	set -o pipefail; $< +cases=$(BUILD)/seg_chain_unit/cases.txt | tee $(BUILD)/seg_chain_unit/run.log
+	set -o pipefail; $< +cases=$(BUILD)/seg_chain_unit/cases.txt $(UNIT_PLUSARGS) | tee $(BUILD)/seg_chain_unit/run.log
 	grep -q '^PASS' $(BUILD)/seg_chain_unit/run.log
-	set -o pipefail; $< +cases=$(BUILD)/seg_chain_unit/cases.txt +fast | tee $(BUILD)/seg_chain_unit/fast.log
+	set -o pipefail; $< +cases=$(BUILD)/seg_chain_unit/cases.txt +fast $(UNIT_PLUSARGS) | tee $(BUILD)/seg_chain_unit/fast.log
 	grep -q '^PASS' $(BUILD)/seg_chain_unit/fast.log
 	$(PYTHON) dv/unit/seg/chain_cases.py --seed 2 --jobs 6 --first-kill 101 \
 	  --out $(BUILD)/seg_chain_unit/first_kill.txt
-	set -o pipefail; $< +cases=$(BUILD)/seg_chain_unit/first_kill.txt | tee $(BUILD)/seg_chain_unit/first_kill.log
+	set -o pipefail; $< +cases=$(BUILD)/seg_chain_unit/first_kill.txt $(UNIT_PLUSARGS) | tee $(BUILD)/seg_chain_unit/first_kill.log
 	grep -q '^PASS' $(BUILD)/seg_chain_unit/first_kill.log

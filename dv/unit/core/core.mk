@@ -44,7 +44,7 @@ endef
 
 run-core_lanes32: $(BUILD)/core_lanes32/Vtb_core $(CORE_SMALL_BLOCKS)
 	$(call core_tb_run,core_lanes32,+blocks=$(CORE_SMALL_BLOCKS) +kill=$(CORE_KILL_BLOCK) \
-		+kill_at_start=$(CORE_KILL_START_BLOCK) +result_delay=500)
+		+kill_at_start=$(CORE_KILL_START_BLOCK) +result_delay=500 $(UNIT_PLUSARGS))
 
 # the large vectors are checked bit for bit, then the first one runs again as a full BG1 block
 # with early termination off at 8 iterations for the cycle count

@@ -345,9 +345,13 @@ module tb_core
     if (status.retried != blk.retried) error($sformatf("%s: retried flag", blk.name));
   endtask
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   function automatic void error(string text);
     errors++;
     $display("ERROR: %s", text);
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endfunction
 
   initial begin

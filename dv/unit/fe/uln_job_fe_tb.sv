@@ -180,9 +180,13 @@ module uln_job_fe_tb;
 
   int errors = 0;
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
   task automatic fail(input string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
     errors++;
+    if (first_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // memory

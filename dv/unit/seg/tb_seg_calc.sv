@@ -62,6 +62,14 @@ module tb_seg_calc;
   int units_done = 0;
   int max_latency[NUM_UNITS];
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
+  function automatic void count_error();
+    errors++;
+    if (first_fail) $fatal(1, "stopped at the first failed check");
+  endfunction
+
   initial begin
     int fd;
     int lane_settings;
@@ -242,13 +250,13 @@ module tb_seg_calc;
             end
             if (blk.slot != SLOT_W'(slot)) begin
               $display("unit %0d case %0d: slot %0d, expected %0d", u, c, blk.slot, slot);
-              errors++;
+              count_error();
             end
             if (blk.kind == TOK_BLOCK) begin
               int row;
               if (got >= exp_count[u][c]) begin
                 $display("unit %0d case %0d: extra block token", u, c);
-                errors++;
+                count_error();
               end else begin
                 row = exp_first[u][c] + got;
                 for (int key = 0; key < NUM_KEYS; key++) begin
@@ -257,7 +265,7 @@ module tb_seg_calc;
                   if (value != exp_row[row][key]) begin
                     $display("unit %0d case %0d block %0d: key %0d is %0d, expected %0d", u, c,
                              got, key, value, exp_row[row][key]);
-                    errors++;
+                    count_error();
                   end
                 end
               end
@@ -274,28 +282,28 @@ module tb_seg_calc;
                 want_status = int'(ST_ABORTED);
                 if (got != 0) begin
                   $display("unit %0d case %0d: %0d blocks after an early kill", u, c, got);
-                  errors++;
+                  count_error();
                 end
               end else if (kill_after > 0 && exp_status[u][c] == int'(ST_OK)) begin
                 want_status = int'(ST_ABORTED);
                 if (got < kill_after || got > kill_after + 1) begin
                   $display("unit %0d case %0d: %0d blocks before the kill took effect", u, c, got);
-                  errors++;
+                  count_error();
                 end
               end else if (got != exp_count[u][c]) begin
                 $display("unit %0d case %0d: %0d blocks, expected %0d", u, c, got, exp_count[u][c]);
-                errors++;
+                count_error();
               end
               if (blk.end_status != 8'(want_status)) begin
                 $display("unit %0d case %0d: end status %02x, expected %02x", u, c, blk.end_status,
                          want_status);
-                errors++;
+                count_error();
               end
               if (blk.params.blocks != BLOCK_W'(exp_blocks[u][c]) &&
                   !(kill_after == 0 && blk.params.blocks == '0)) begin
                 $display("unit %0d case %0d: job end blocks %0d, expected %0d", u, c,
                          blk.params.blocks, exp_blocks[u][c]);
-                errors++;
+                count_error();
               end
             end
           end
@@ -315,7 +323,7 @@ module tb_seg_calc;
                UNIT_LANES[u], num_cases, max_latency[u]);
       if (max_latency[u] >= LATENCY_LIMIT) begin
         $display("latency limit of %0d cycles exceeded", LATENCY_LIMIT);
-        errors++;
+        count_error();
       end
     end
     if (errors != 0) begin

@@ -15,6 +15,14 @@ module tb_seg_chain;
   int errors = 0;
   bit fast = 0;
 
+  // mutant runs stop at the first failed check
+  bit first_fail = $test$plusargs("first_fail");
+
+  function automatic void count_error();
+    errors++;
+    if (first_fail) $fatal(1, "stopped at the first failed check");
+  endfunction
+
   always #5 clk = ~clk;
 
   function automatic bit chance(int percent);
@@ -297,13 +305,13 @@ module tb_seg_chain;
             int'(fill.cmd_params.e) != b_e[j][r] || fill.cmd_csi_en != 1'(j % 2) ||
             fill.cmd_scale != 12'(j + 7)) begin
           $display("job %0d block %0d: fill command addresses or E wrong", j, r);
-          errors++;
+          count_error();
         end
         // a loaded bank may be filled again only when its block was dropped for a kill
         if (bank_loaded[fill.cmd_core][fill.cmd_bank] &&
             !job_killed[loaded_job[fill.cmd_core][fill.cmd_bank]]) begin
           $display("job %0d block %0d: fill into a loaded bank", j, r);
-          errors++;
+          count_error();
         end
         entry.core  = int'(fill.cmd_core);
         entry.bank  = int'(fill.cmd_bank);
@@ -373,7 +381,7 @@ module tb_seg_chain;
               loaded_top[k][bank] != core[k].start_top_col ||
               loaded_written[k][bank] != core[k].start_written) begin
             $display("core %0d: start does not match the loaded bank %0d", k, bank);
-            errors++;
+            count_error();
           end
           entry.bank  = bank;
           entry.slot  = int'(core[k].start_slot);
@@ -394,13 +402,13 @@ module tb_seg_chain;
           core[k].res_rd_data <= lanes;
           if (!core[k].res_valid) begin
             $display("core %0d: result read with no result held", k);
-            errors++;
+            count_error();
           end
         end
         if (core[k].res_done) begin
           if (!core[k].res_valid) begin
             $display("core %0d: result freed twice", k);
-            errors++;
+            count_error();
           end
           core[k].res_valid <= 1'b0;
         end
@@ -484,7 +492,7 @@ module tb_seg_chain;
           if (entry.len == 0 || entry.addr < low || entry.addr + longint'(entry.len) > high) begin
             $display("client %0d job %0d: write %x+%0d outside its buffer", w, j, entry.addr,
                      entry.len);
-            errors++;
+            count_error();
           end
           requests.push_back(entry);
           outstanding[w][entry.slot]++;
@@ -502,13 +510,13 @@ module tb_seg_chain;
           end
           if (index < 0) begin
             $display("client %0d: data beat with no request", w);
-            errors++;
+            count_error();
           end else begin
             int count;
             count = int'(wr[w].dat_count);
             if ((!wr[w].dat_last && count != AXI_BYTES) || count == 0) begin
               $display("client %0d: beat of %0d bytes inside a request", w, count);
-              errors++;
+              count_error();
             end
             for (int i = 0; i < count; i++) begin
               memory[requests[index].addr+64'(requests[index].received+i)] = wr[w].dat_data[8*i+:8];
@@ -518,7 +526,7 @@ module tb_seg_chain;
               if (requests[index].received != requests[index].len) begin
                 $display("client %0d: request of %0d bytes got %0d", w, requests[index].len,
                          requests[index].received);
-                errors++;
+                count_error();
               end
               requests[index].complete = 1;
               requests[index].due = cycle + longint'(pick(1, 60));
@@ -552,18 +560,18 @@ module tb_seg_chain;
         result = done.result;
         if (!slot_busy[slot]) begin
           $display("completion for idle slot %0d", slot);
-          errors++;
+          count_error();
         end
         if (outstanding[0][slot] != 0 || outstanding[1][slot] != 0) begin
           $display("job %0d: completion with writes outstanding", j);
-          errors++;
+          count_error();
         end
         // a kill that comes after the job end passed the concatenator can leave any status,
         // the front end overrides it
         if (slot_killed[slot]) begin
           if (result.status != ST_ABORTED && result.status != 8'(s_status[j])) begin
             $display("job %0d: killed job completed with status %02x", j, result.status);
-            errors++;
+            count_error();
           end
         end else begin
           if (result.status != 8'(s_status[j]) || result.tb_crc_ok != 1'(s_tb_ok[j]) ||
@@ -571,14 +579,14 @@ module tb_seg_chain;
               result.iter_max != 8'(s_iter_max[j]) || result.iter_total != 32'(s_iter_total[j]) ||
               result.retry_used != 1'(s_retry[j])) begin
             $display("job %0d: result %p differs from the model", j, result);
-            errors++;
+            count_error();
           end
           for (int i = 0; i < j_tbs[j] / 8; i++) begin
             longint unsigned addr;
             addr = (j_out_addr[j] + longint'(i)) & 64'hFFFF_FFFF_FFFF;
             if (!memory.exists(addr) || memory[addr] != payload[j][8*i+:8]) begin
               $display("job %0d: payload byte %0d wrong", j, i);
-              errors++;
+              count_error();
               break;
             end
           end
@@ -595,7 +603,7 @@ module tb_seg_chain;
                   (32'(b_crc[j][r]) << 9) | (32'(b_retried[j][r]) << 10);
               if (word !== expect_word) begin
                 $display("job %0d: report %0d is %08x, expected %08x", j, r, word, expect_word);
-                errors++;
+                count_error();
               end
             end
           end
@@ -668,7 +676,7 @@ module tb_seg_chain;
                rate_blocks, rate_min);
       if (fast && rate_min < 64.0) begin
         $display("payload rate below 64 bits per cycle");
-        errors++;
+        count_error();
       end
     end
     repeat (10) @(posedge clk);
