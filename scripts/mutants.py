@@ -89,6 +89,14 @@ EQUIVALENT = "equivalent"
 PROOFS = "dv/mutants/proofs.tsv"
 PROOFS_LOCK = threading.Lock()
 
+# kills kept from earlier runs, keyed by the hash of everything a row's build and run read
+KILLS = "dv/mutants/kills.tsv"
+KILLS_FIRST_LINE = "# written by scripts/mutants.py run after a row is killed by a check of its test\n"
+KILLS_LOCK = threading.Lock()
+TRACE = ["strace", "-f", "-qq", "-y", "-e", "trace=open,openat,openat2", "-e", "signal=none"]
+TRACED_OPEN = re.compile(r'^\d+\s+open(?:at2?)?\(.*?"(?:[^"\\]|\\.)*",\s*([^,)]*).*\)\s*=\s*\d+<(.+)>$')
+TOOLS = [["verilator", "--version"], ["g++", "--version"], ["make", "--version"]]
+
 LINT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
 
@@ -372,6 +380,12 @@ class Runner:
         self.shared_ready = threading.Event()
         self.shared_ok = False
         self.wide = threading.Semaphore(1)
+        # files each baseline read, set once its build and run are over
+        self.inputs = {}
+        self.shared_inputs = None
+        self.baseline_done = {}
+        self.baseline_passed = {}
+        self.tools = tool_versions() if shutil.which("strace") else None
         self.cache = {}
         # the copies differ from one another in one line, so most of their generated C++ is shared
         if shutil.which("ccache"):
@@ -384,20 +398,22 @@ class Runner:
                 "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
             }
 
-    def build(self, test, cwd, log):
+    def build(self, test, cwd, log, trace=None):
         if test not in WIDE_TESTS:
-            return self.command([f"build-{test}"], cwd, log, BUILD_TIMEOUT)
+            return self.command([f"build-{test}"], cwd, log, BUILD_TIMEOUT, trace)
         with self.wide:
-            return self.command([f"build-{test}"], cwd, log, BUILD_TIMEOUT)
+            return self.command([f"build-{test}"], cwd, log, BUILD_TIMEOUT, trace)
 
     # each make gets its own process group so that a time-out ends the simulator too
-    def command(self, goals, cwd, log, timeout):
+    def command(self, goals, cwd, log, timeout, trace=None):
         environment = {
             name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")
         }
         environment["TMPDIR"] = "/tmp"
         environment.update(self.cache)
         command = ["make", "--no-print-directory", f"JOBS={self.args.row_jobs}"] + goals
+        if trace:
+            command = TRACE + ["-o", trace] + command
         with open(log, "a") as handle:
             handle.write("$ " + " ".join(command) + "\n")
             handle.flush()
@@ -476,7 +492,11 @@ def prepare_shared(runner):
     if os.path.exists(log):
         os.remove(log)
     goals = [f"BUILD={folder}"] + [goal.replace("build/", folder + "/", 1) for goal in SHARED_GOALS]
-    runner.shared_ok = runner.command(goals, os.path.join(WORK, "base", "tree"), log, BUILD_TIMEOUT) == "ok"
+    tree = os.path.join(WORK, "base", "tree")
+    trace = os.path.abspath(os.path.join(WORK, "base", "shared.trace")) if runner.tools else None
+    runner.shared_ok = runner.command(goals, tree, log, BUILD_TIMEOUT, trace) == "ok"
+    if trace:
+        runner.shared_inputs = read_trace(trace, tree)
     runner.shared_ready.set()
 
 
@@ -500,9 +520,21 @@ def run_row(runner, row):
     os.makedirs(folder)
     log = os.path.join(folder, "run.log")
 
+    # a kept kill stands while nothing the row reads has changed
+    digest = None
+    if args.records and args.baseline and runner.tools:
+        digest = row_digest(runner, row)
+        kept = read_kills().get(row["id"])
+        if digest and kept and kept[1] == digest:
+            return {"row": row, "result": "killed", "note": kept[3], "seconds": 0, "record": True}
+
     def finish(result, note=""):
         if result in ("killed", "not built", "line gone") and not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
+        if result == "killed" and args.baseline and runner.tools:
+            digest_now = digest or row_digest(runner, row)
+            if digest_now:
+                write_kill(row, digest_now, note)
         return {"row": row, "result": result, "note": note, "seconds": round(time.time() - start)}
 
     copy_tree(tree)
@@ -580,18 +612,117 @@ def crash_note(run_part):
 
 
 def run_baseline(runner, test):
+    try:
+        return baseline(runner, test)
+    finally:
+        runner.baseline_done[test].set()
+
+
+# the build and run of the unchanged copy are traced, and every file of the tree they opened for
+# reading becomes an input of the test's rows
+def baseline(runner, test):
     folder = os.path.join(WORK, "base")
+    tree = os.path.join(folder, "tree")
     log = os.path.join(folder, f"{test}.log")
+    trace = os.path.abspath(os.path.join(folder, f"{test}.trace")) if runner.tools else None
     start = time.time()
     if os.path.exists(log):
         os.remove(log)
-    if test in SHARED_TESTS and not add_shared(runner, os.path.join(folder, "tree")):
+    if test in SHARED_TESTS and not add_shared(runner, tree):
         return {"test": test, "result": "failed", "seconds": 0}
-    status = runner.build(test, os.path.join(folder, "tree"), log)
+    status = runner.build(test, tree, log, trace)
     if status == "ok":
-        status = runner.command([f"run-{test}", FIRST_FAIL], os.path.join(folder, "tree"), log, runner.args.timeout)
+        run_trace = trace and trace + ".run"
+        status = runner.command([f"run-{test}", FIRST_FAIL], tree, log, runner.args.timeout, run_trace)
     result = {"ok": "passed", "failed": "failed", "timeout": "timeout"}[status]
+    if trace and result == "passed":
+        runner.inputs[test] = read_trace(trace, tree) | read_trace(trace + ".run", tree)
+        runner.baseline_passed[test] = True
     return {"test": test, "result": result, "seconds": round(time.time() - start)}
+
+
+def read_trace(path, tree):
+    root = os.path.abspath(tree) + os.sep
+    read, written = set(), set()
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = TRACED_OPEN.match(line.rstrip("\n"))
+            if not match or not match.group(2).startswith(root):
+                continue
+            relative = match.group(2)[len(root) :]
+            parts = relative.split(os.sep)
+            if parts[0] == "build" or "__pycache__" in parts:
+                continue
+            flags = match.group(1)
+            if "O_WRONLY" in flags or "O_RDWR" in flags or "O_CREAT" in flags:
+                written.add(relative)
+            elif "O_DIRECTORY" not in flags:
+                read.add(relative)
+    return {path for path in read - written if os.path.isfile(path)}
+
+
+def tool_versions():
+    from importlib import metadata
+
+    text = sys.version
+    for tool in TOOLS:
+        if shutil.which(tool[0]) is None:
+            return None
+        text += subprocess.run(tool, capture_output=True, text=True).stdout
+    packages = {(dist.metadata["Name"] or "").lower(): dist.version for dist in metadata.distributions()}
+    text += "".join(f"{name}=={version}\n" for name, version in sorted(packages.items()))
+    return text
+
+
+def row_digest(runner, row):
+    runner.baseline_done[row["test"]].wait()
+    if not runner.baseline_passed.get(row["test"]):
+        return None
+    files = set(runner.inputs[row["test"]]) | {row["file"]}
+    if row["test"] in SHARED_TESTS:
+        if runner.shared_inputs is None:
+            return None
+        files |= runner.shared_inputs
+    digest = hashlib.sha256(runner.tools.encode())
+    for name in COLUMNS:
+        digest.update(f"{name}={row[name]}\n".encode())
+    digest.update(f"build-{row['test']}\nrun-{row['test']} {FIRST_FAIL}\n".encode())
+    # the shared inputs are kept between runs, so make may not read their generators again
+    if row["test"] in SHARED_TESTS:
+        for relative in SHARED_PATHS:
+            source = os.path.join(WORK, "shared", relative)
+            found = [source] if os.path.isfile(source) else []
+            for folder, _, names in os.walk(source):
+                found += [os.path.join(folder, name) for name in names]
+            files |= set(found)
+    for path in sorted(files):
+        with open(path, "rb") as handle:
+            name = os.path.relpath(path, WORK) if path.startswith(WORK) else path
+            digest.update(name.encode() + b"\0" + handle.read() + b"\0")
+    return digest.hexdigest()
+
+
+def read_kills():
+    kills = {}
+    if os.path.exists(KILLS):
+        with open(KILLS) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 4 and fields[0] != "id" and not line.startswith("#"):
+                    kills[fields[0]] = fields
+    return kills
+
+
+def write_kill(row, digest, note):
+    with KILLS_LOCK, open(KILLS, "a") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        kills = read_kills()
+        kills[row["id"]] = [row["id"], digest, row["test"], note.replace("\t", " ")]
+        with open(KILLS, "w") as handle:
+            handle.write(KILLS_FIRST_LINE)
+            handle.write("id\tinputs\ttest\tverdict\n")
+            for key in sorted(kills):
+                handle.write("\t".join(kills[key]) + "\n")
 
 
 def list_files(path):
@@ -740,6 +871,10 @@ def run(args):
     threading.Thread(target=prepare_shared, args=(runner,), daemon=True).start()
     jobs = []
     tests = sorted({row["test"] for row in rows}) if args.baseline else []
+    for test in tests:
+        runner.baseline_done[test] = threading.Event()
+    if args.records and args.baseline and not runner.tools:
+        print("mutants: strace or a tool version is missing, so every row runs and no kill is recorded")
     # longest tests first so that the tail is short
     weight = {"rr_unit": 4, "core_lanes32": 3, "fe_unit": 3, "core_bg1_z384": 3}
     ordered = sorted(rows, key=lambda row: -weight.get(row["test"], 1))
@@ -768,6 +903,8 @@ def run(args):
                 label = outcome["result"]
                 if label in ("survived", "timeout") and row["waiver"]:
                     label += ", waived"
+                if outcome.get("record"):
+                    label += ", record"
                 note = f" {outcome['note']}" if outcome["note"] else ""
                 print(
                     f"{row['id']:<5} {label:<18} {row['file']}:{row['line']} {row['kind']} {row['test']}"
@@ -781,12 +918,22 @@ def run(args):
 
     write_results(results)
     counts = {}
+    kept = 0
+    waived_count = 0
     for outcome in results:
         name = outcome["result"]
-        if name in ("survived", "timeout") and outcome["row"]["waiver"]:
-            name = "waived"
-        counts[name] = counts.get(name, 0) + 1
-    print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+        if outcome.get("record"):
+            kept += 1
+        elif name in ("survived", "timeout") and outcome["row"]["waiver"]:
+            waived_count += 1
+        else:
+            counts[name] = counts.get(name, 0) + 1
+    ran = sum(counts.values())
+    detail = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(
+        f"mutants: {len(results)} rows, {ran} run" + (f" ({detail})" if detail else "")
+        + f", {kept} from records" + (" (killed)" if kept else "") + f", {waived_count} waived"
+    )
 
     failed = False
     for outcome in baselines:
@@ -819,9 +966,10 @@ def write_results(results):
         handle.write("id\tfile\tline\tkind\ttest\tresult\tseconds\tnote\n")
         for outcome in sorted(results, key=lambda outcome: outcome["row"]["id"]):
             row = outcome["row"]
+            result = outcome["result"] + (" (record)" if outcome.get("record") else "")
             handle.write(
                 f"{row['id']}\t{row['file']}\t{row['line']}\t{row['kind']}\t{row['test']}\t"
-                f"{outcome['result']}\t{outcome['seconds']}\t{outcome['note']}\n"
+                f"{result}\t{outcome['seconds']}\t{outcome['note']}\n"
             )
 
 
@@ -861,6 +1009,9 @@ def main():
     run_parser.add_argument("--equiv-jobs", type=int, default=4, help="eqy jobs for a waived equivalent row")
     run_parser.add_argument("--no-baseline", dest="baseline", action="store_false", help="skip baselines and proofs")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
+    run_parser.add_argument(
+        "--all", dest="records", action="store_false", help=f"run every row, ignoring the kills kept in {KILLS}"
+    )
     sub.add_parser("prune", help="drop rows that did not build or whose line is gone")
     equiv_parser = sub.add_parser("equiv", help="prove rows equivalent with eqy")
     equiv_parser.add_argument("--jobs", type=int, default=os.cpu_count())

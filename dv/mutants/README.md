@@ -103,14 +103,28 @@ unnoticed. `encpath_unit` and `seg_chain_unit` are built at 384 lanes only.
 
 ## Running
 
-`make mutants` runs every row, up to `MUTANTS_JOBS` rows at a time (the number
-of processors by default), each compiling with `MUTANTS_ROW_JOBS` jobs. For
-each row the script copies the tree, applies the fault, runs `make
+`make mutants` runs every row that has no valid kill record (see below), up to
+`MUTANTS_JOBS` rows at a time, each compiling with `MUTANTS_ROW_JOBS` jobs.
+The defaults follow the processor count as the testbench job counts do:
+
+| Processors | `MUTANTS_JOBS` | `MUTANTS_ROW_JOBS` |
+|---|---|---|
+| 1 to 7 | number of processors | 1 |
+| 8 or more | half the number of processors | 2 |
+
+The rows also take their slots from the jobserver of the calling make, so
+`make -j2` never runs more than two compiles of the mutant run at once.
+`make mutants-all` runs every row and ignores the records.
+
+For each row the script copies the tree, applies the fault, runs `make
 lint-default` and the unit's own lint target, builds the test with `make
-build-<test>` and then runs `make run-<test> UNIT_PLUSARGS=+first_fail`. The
-testbenches of the `_l32` tests read `+first_fail` and end with `$fatal` at
-their first failed check. Verilator stops a simulation at its first failed
-assertion, because its error limit is left at the default of one. The builds
+build-<test>` and then runs `make run-<test> UNIT_PLUSARGS=+first_fail`. Every
+unit testbench used by the table reads `+first_fail` and ends with `$fatal` at
+its first failed check, except the one of `dma_unit`, whose checks end the
+simulation with `$fatal` in every run. Without the plusarg the testbenches
+count every failed check and report at the end as before. Verilator stops a
+simulation at its first failed assertion, because its error limit is left at
+the default of one. The builds
 that contain a 384-lane model are compiled one at a time across all rows.
 The model vectors that `rr_unit` reads do not depend on the RTL, so they are
 generated once per run and copied into each row. Each test used by the table
@@ -148,6 +162,45 @@ when eqy does not prove a row waived as equivalent, or when a test fails on
 the unchanged copy. The summary line counts waived rows as `waived`.
 `scripts/mutants.py prune` removes the rows that the last run reported as not
 built or line gone.
+
+## Kill records
+
+A row killed by a check of its test is recorded in `dv/mutants/kills.tsv`,
+which is committed, with the SHA-256 of every input of the row and the
+verdict line. A later `make mutants` takes the kill from the record without
+building the row when the hash is unchanged, and otherwise runs the row and
+rewrites its record after a new kill. A row that survives, crashes, times out
+or does not build leaves the file unchanged, so it runs again on the next
+call. The waived rows survive by design, so they have no record and run
+every time. The baselines and the stored eqy proofs are checked on every run,
+and the target fails on the same conditions with or without records.
+
+The input files of a row are taken from its baseline. The build and the run
+of each test on the unchanged copy run under `strace`, and every file of the
+tree they open for reading is hashed, except outputs of the run (`build/`,
+`__pycache__` and files it writes). This covers the makefiles, file lists,
+RTL, checkers, benches, case files and the scripts that generate case files.
+The hash also covers:
+
+- the faulty file and the row as written in the table (old and new text, test)
+- the build and run goals with `UNIT_PLUSARGS=+first_fail`
+- the model vectors and `rr_unit` inputs shared across the copies, for the
+  tests that read them
+- the versions of Verilator, g++, make and Python, and the name and version
+  of every installed Python package
+
+Seeds and other plusargs sit in the makefiles and are covered through them.
+Because the baseline is traced on every run, a file that a test starts to read
+is in the hash as soon as it is read. A changed line in one RTL file reruns the
+rows of every test whose build reads that file. When `strace` is missing, every
+row runs and no record is written. `scripts/mutants.py` itself is not in the
+hash, so after a change to its verdict rules the records are renewed with `make
+mutants-all`.
+
+The summary line counts the rows run and the rows taken from records
+separately, for example `mutants: 49 rows, 2 run (2 killed), 45 from records
+(killed), 2 waived`. A row taken from its record prints `killed, record` with
+the recorded verdict, and `results.tsv` marks it `killed (record)`.
 
 ## Equivalence proofs
 
