@@ -237,6 +237,8 @@ hierarchies have not changed since those proofs.
 | M13 | line gone, `if (!rst_n) begin` occurs several times in `uln_job_table.sv` |
 | M26 | not built, the cast width of `s2_vec` became 513 bits (`WIDTHTRUNC`) |
 | M34 | line gone, the coded-bit writer moved into `uln_group_writer` |
+| M10 | line gone, `if (!rst_n) begin` now occurs several times in `uln_cnu_upd.sv` |
+| M53 | line gone, the filler flag line of `uln_chan_mem.sv` was rewritten |
 
 M40 and M44 change a reset condition whose text occurs several times in its
 file. If that line moves, the row will report its line gone.
@@ -244,28 +246,23 @@ file. If that line moves, the row will report its line gone.
 ## Results
 
 Every row below was killed by a check, an assertion or the cycle watchdog of
-its test, except the two waived rows, which survive as expected. The rows of
-every test except `seg_chain_unit` and `encpath_unit` were last run with
-`scripts/mutants.py run --only` on builds without a 384-lane model, and the
-baselines of those tests passed. M50 and M51 were last run in the same
-way on the 384-lane build of `seg_chain_unit`. The other rows of
-`seg_chain_unit` and the rows of `encpath_unit` are from the last full run of
-`make mutants` on 384-lane builds. That run counted any failed test as a kill,
-and the cause recorded for each of their kills is a check, an assertion or the
-watchdog.
+its test, except the two waived rows, which survive as expected. Every row was
+last run with `scripts/mutants.py run --all`, in two runs side by side: the
+rows of `seg_chain_unit` and `encpath_unit` in one, the other rows in the
+other. The baselines of all twelve tests passed, and every kill below is held
+in `kills.tsv`.
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
 | M01 | `uln_dma_rd.sv:186` | control | `dma_unit` | killed | `a_outstanding_limit` |
 | M02 | `uln_regs.sv:291` | control | `fe_unit` | killed | IRQ_STATUS check |
 | M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
-| M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration and syndrome checks |
+| M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration check |
 | M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu_l32` | killed | worked example minima check |
 | M06 | `uln_rr_accum.sv:91` | control | `rr_unit_l32` | killed | `a_done_top` |
 | M07 | `uln_job_table.sv:337` | datapath | `fe_unit` | killed | kill of a job not named |
 | M08 | `uln_regs.sv:578` | datapath | `fe_unit` | killed | ring register reset values |
 | M09 | `uln_cb_pack.sv:119` | control | `seg_chain_unit` | killed | `a_summary_ready` |
-| M10 | `uln_cnu_upd.sv:50` | control | `datapath_cnu_l32` | killed | `a_latency` |
 | M12 | `uln_core_issue.sv:180` | control | `core_lanes32` | killed | `a_free_overflow` |
 | M14 | `uln_job_table.sv:400` | control | `fe_unit` | killed | PENDING_ABORT reset values |
 | M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
@@ -281,7 +278,7 @@ watchdog.
 | M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
 | M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter_l32` | killed | `a_tag` |
-| M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration and syndrome checks |
+| M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration check |
 | M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter_l32` | killed | `a_lane_low` |
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit_l32` | killed | top column against the model |
 | M32 | `uln_harq_reader.sv:53` | control | `harq_unit_l32` | killed | bank columns against the model |
@@ -292,7 +289,7 @@ watchdog.
 | M38 | `uln_rm_setup.sv:196` | datapath | `encpath_unit` | killed | output bytes against the model |
 | M39 | `uln_tb_segment.sv:395` | datapath | `encpath_unit` | survived, waived | proved equivalent by eqy |
 | M40 | `uln_job_table.sv:360` | control | `fe_unit` | killed | cycle watchdog |
-| M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | cycle watchdog |
+| M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | records missing after the drain limit |
 | M42 | `uln_enc_core.sv:152` | control | `enc_core_unit_l32` | killed | `cw_valid` held until release |
 | M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit_l32` | killed | cycle watchdog |
@@ -301,13 +298,12 @@ watchdog.
 | M47 | `uln_harq_lock.sv:227` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
 | M48 | `uln_harq_pass.sv:220` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
-| M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | `a_start_hold` |
+| M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | start against the loaded bank |
 | M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
 | M52 | `uln_chan_mem.sv:95` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
-| M53 | `uln_chan_mem.sv:131` | datapath | `chan_mem_unit_l32` | killed | decoder read lanes against the reference |
 
-The split is 24 control rows and 25 datapath rows. By unit: `rtl/fe` 8,
-`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 12, `rtl/harq` 3 and
+The split is 23 control rows and 24 datapath rows. By unit: `rtl/fe` 8,
+`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 10, `rtl/harq` 3 and
 `rtl/enc` 10.
 
 ## Run time
