@@ -308,8 +308,15 @@ The split is 23 control rows and 24 datapath rows. By unit: `rtl/fe` 8,
 
 ## Run time
 
-`make mutants` has not been timed in full on the 32-lane tests, because the
-rows of `seg_chain_unit` and `encpath_unit` still need 384-lane builds. The
-other 36 rows and the baselines of their ten tests took 3,647 s of processor
-time (user and system) on 32-lane builds, run one row at a time with
-`scripts/mutants.py run --only` and an empty ccache.
+The figures below were measured on a shared 8-processor machine under other
+load, with a ccache kept from earlier runs. Processor time is user plus system
+time of the whole command.
+
+| Command | Rows | Processor time | Wall time |
+|---|---|---|---|
+| `make mutants-all` with `--only` for the 36 rows of the 32-lane tests, 4 rows at a time, one compile job per row | 36 run, 2 of them line gone | 3,923 s | 1,867 s |
+| `scripts/mutants.py run --all` on the 13 rows of `seg_chain_unit` and `encpath_unit`, 2 rows at a time, beside the run above | 13 run | 1,422 s | 1,306 s |
+| `make mutants`, `MUTANTS_JOBS=4` | 2 run (the waived rows), 45 from records | 664 s | 190 s |
+
+The run from records is taken up by the twelve baselines, the two waived rows
+and the eqy proofs read from `proofs.tsv`.
