@@ -94,6 +94,8 @@ KILLS = "dv/mutants/kills.tsv"
 KILLS_FIRST_LINE = "# written by scripts/mutants.py run after a row is killed by a check of its test\n"
 KILLS_LOCK = threading.Lock()
 TRACE = ["strace", "-f", "-qq", "-y", "-e", "trace=open,openat,openat2", "-e", "signal=none"]
+TRACE_UNFINISHED = " <unfinished ...>"
+TRACE_RESUMED = re.compile(r"^(\d+)\s+<\.\.\. \w+ resumed>(.*)$")
 TRACED_OPEN = re.compile(r'^\d+\s+open(?:at2?)?\(.*?"(?:[^"\\]|\\.)*",\s*([^,)]*).*\)\s*=\s*\d+<(.+)>$')
 TOOLS = [["verilator", "--version"], ["g++", "--version"], ["make", "--version"]]
 
@@ -644,9 +646,18 @@ def baseline(runner, test):
 def read_trace(path, tree):
     root = os.path.abspath(tree) + os.sep
     read, written = set(), set()
+    pending = {}
     with open(path, errors="replace") as handle:
         for line in handle:
-            match = TRACED_OPEN.match(line.rstrip("\n"))
+            line = line.rstrip("\n")
+            # calls of two processes at once are split in two lines, joined here by process id
+            if line.endswith(TRACE_UNFINISHED):
+                pending[line.split(None, 1)[0]] = line[: -len(TRACE_UNFINISHED)]
+                continue
+            resumed = TRACE_RESUMED.match(line)
+            if resumed:
+                line = pending.pop(resumed.group(1), "") + resumed.group(2)
+            match = TRACED_OPEN.match(line)
             if not match or not match.group(2).startswith(root):
                 continue
             relative = match.group(2)[len(root) :]
