@@ -103,14 +103,28 @@ unnoticed. `encpath_unit` and `seg_chain_unit` are built at 384 lanes only.
 
 ## Running
 
-`make mutants` runs every row, up to `MUTANTS_JOBS` rows at a time (the number
-of processors by default), each compiling with `MUTANTS_ROW_JOBS` jobs. For
-each row the script copies the tree, applies the fault, runs `make
+`make mutants` runs every row that has no valid kill record (see below), up to
+`MUTANTS_JOBS` rows at a time, each compiling with `MUTANTS_ROW_JOBS` jobs.
+The defaults follow the processor count as the testbench job counts do:
+
+| Processors | `MUTANTS_JOBS` | `MUTANTS_ROW_JOBS` |
+|---|---|---|
+| 1 to 7 | number of processors | 1 |
+| 8 or more | half the number of processors | 2 |
+
+The rows also take their slots from the jobserver of the calling make, so
+`make -j2` never runs more than two compiles of the mutant run at once.
+`make mutants-all` runs every row and ignores the records.
+
+For each row the script copies the tree, applies the fault, runs `make
 lint-default` and the unit's own lint target, builds the test with `make
-build-<test>` and then runs `make run-<test> UNIT_PLUSARGS=+first_fail`. The
-testbenches of the `_l32` tests read `+first_fail` and end with `$fatal` at
-their first failed check. Verilator stops a simulation at its first failed
-assertion, because its error limit is left at the default of one. The builds
+build-<test>` and then runs `make run-<test> UNIT_PLUSARGS=+first_fail`. Every
+unit testbench used by the table reads `+first_fail` and ends with `$fatal` at
+its first failed check, except the one of `dma_unit`, whose checks end the
+simulation with `$fatal` in every run. Without the plusarg the testbenches
+count every failed check and report at the end as before. Verilator stops a
+simulation at its first failed assertion, because its error limit is left at
+the default of one. The builds
 that contain a 384-lane model are compiled one at a time across all rows.
 The model vectors that `rr_unit` reads do not depend on the RTL, so they are
 generated once per run and copied into each row. Each test used by the table
@@ -149,6 +163,45 @@ the unchanged copy. The summary line counts waived rows as `waived`.
 `scripts/mutants.py prune` removes the rows that the last run reported as not
 built or line gone.
 
+## Kill records
+
+A row killed by a check of its test is recorded in `dv/mutants/kills.tsv`,
+which is committed, with the SHA-256 of every input of the row and the
+verdict line. A later `make mutants` takes the kill from the record without
+building the row when the hash is unchanged, and otherwise runs the row and
+rewrites its record after a new kill. A row that survives, crashes, times out
+or does not build leaves the file unchanged, so it runs again on the next
+call. The waived rows survive by design, so they have no record and run
+every time. The baselines and the stored eqy proofs are checked on every run,
+and the target fails on the same conditions with or without records.
+
+The input files of a row are taken from its baseline. The build and the run
+of each test on the unchanged copy run under `strace`, and every file of the
+tree they open for reading is hashed, except outputs of the run (`build/`,
+`__pycache__` and files it writes). This covers the makefiles, file lists,
+RTL, checkers, benches, case files and the scripts that generate case files.
+The hash also covers:
+
+- the faulty file and the row as written in the table (old and new text, test)
+- the build and run goals with `UNIT_PLUSARGS=+first_fail`
+- the model vectors and `rr_unit` inputs shared across the copies, for the
+  tests that read them
+- the versions of Verilator, g++, make and Python, and the name and version
+  of every installed Python package
+
+Seeds and other plusargs sit in the makefiles and are covered through them.
+Because the baseline is traced on every run, a file that a test starts to read
+is in the hash as soon as it is read. A changed line in one RTL file reruns the
+rows of every test whose build reads that file. When `strace` is missing, every
+row runs and no record is written. `scripts/mutants.py` itself is not in the
+hash, so after a change to its verdict rules the records are renewed with `make
+mutants-all`.
+
+The summary line counts the rows run and the rows taken from records
+separately, for example `mutants: 49 rows, 2 run (2 killed), 45 from records
+(killed), 2 waived`. A row taken from its record prints `killed, record` with
+the recorded verdict, and `results.tsv` marks it `killed (record)`.
+
 ## Equivalence proofs
 
 `scripts/mutants.py equiv <id>` writes `build/mutants/<id>-equiv/<id>.eqy`,
@@ -184,6 +237,8 @@ hierarchies have not changed since those proofs.
 | M13 | line gone, `if (!rst_n) begin` occurs several times in `uln_job_table.sv` |
 | M26 | not built, the cast width of `s2_vec` became 513 bits (`WIDTHTRUNC`) |
 | M34 | line gone, the coded-bit writer moved into `uln_group_writer` |
+| M10 | line gone, `if (!rst_n) begin` now occurs several times in `uln_cnu_upd.sv` |
+| M53 | line gone, the filler flag line of `uln_chan_mem.sv` was rewritten |
 
 M40 and M44 change a reset condition whose text occurs several times in its
 file. If that line moves, the row will report its line gone.
@@ -191,28 +246,23 @@ file. If that line moves, the row will report its line gone.
 ## Results
 
 Every row below was killed by a check, an assertion or the cycle watchdog of
-its test, except the two waived rows, which survive as expected. The rows of
-every test except `seg_chain_unit` and `encpath_unit` were last run with
-`scripts/mutants.py run --only` on builds without a 384-lane model, and the
-baselines of those tests passed. M50 and M51 were last run in the same
-way on the 384-lane build of `seg_chain_unit`. The other rows of
-`seg_chain_unit` and the rows of `encpath_unit` are from the last full run of
-`make mutants` on 384-lane builds. That run counted any failed test as a kill,
-and the cause recorded for each of their kills is a check, an assertion or the
-watchdog.
+its test, except the two waived rows, which survive as expected. Every row was
+last run with `scripts/mutants.py run --all`, in two runs side by side: the
+rows of `seg_chain_unit` and `encpath_unit` in one, the other rows in the
+other. The baselines of all twelve tests passed, and every kill below is held
+in `kills.tsv`.
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
 | M01 | `uln_dma_rd.sv:186` | control | `dma_unit` | killed | `a_outstanding_limit` |
 | M02 | `uln_regs.sv:291` | control | `fe_unit` | killed | IRQ_STATUS check |
 | M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
-| M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration and syndrome checks |
+| M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration check |
 | M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu_l32` | killed | worked example minima check |
 | M06 | `uln_rr_accum.sv:91` | control | `rr_unit_l32` | killed | `a_done_top` |
 | M07 | `uln_job_table.sv:337` | datapath | `fe_unit` | killed | kill of a job not named |
 | M08 | `uln_regs.sv:578` | datapath | `fe_unit` | killed | ring register reset values |
 | M09 | `uln_cb_pack.sv:119` | control | `seg_chain_unit` | killed | `a_summary_ready` |
-| M10 | `uln_cnu_upd.sv:50` | control | `datapath_cnu_l32` | killed | `a_latency` |
 | M12 | `uln_core_issue.sv:180` | control | `core_lanes32` | killed | `a_free_overflow` |
 | M14 | `uln_job_table.sv:400` | control | `fe_unit` | killed | PENDING_ABORT reset values |
 | M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
@@ -228,7 +278,7 @@ watchdog.
 | M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
 | M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter_l32` | killed | `a_tag` |
-| M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration and syndrome checks |
+| M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration check |
 | M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter_l32` | killed | `a_lane_low` |
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit_l32` | killed | top column against the model |
 | M32 | `uln_harq_reader.sv:53` | control | `harq_unit_l32` | killed | bank columns against the model |
@@ -239,7 +289,7 @@ watchdog.
 | M38 | `uln_rm_setup.sv:196` | datapath | `encpath_unit` | killed | output bytes against the model |
 | M39 | `uln_tb_segment.sv:395` | datapath | `encpath_unit` | survived, waived | proved equivalent by eqy |
 | M40 | `uln_job_table.sv:360` | control | `fe_unit` | killed | cycle watchdog |
-| M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | cycle watchdog |
+| M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | records missing after the drain limit |
 | M42 | `uln_enc_core.sv:152` | control | `enc_core_unit_l32` | killed | `cw_valid` held until release |
 | M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit_l32` | killed | cycle watchdog |
@@ -248,19 +298,25 @@ watchdog.
 | M47 | `uln_harq_lock.sv:227` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
 | M48 | `uln_harq_pass.sv:220` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
-| M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | `a_start_hold` |
+| M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | start against the loaded bank |
 | M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
 | M52 | `uln_chan_mem.sv:95` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
-| M53 | `uln_chan_mem.sv:131` | datapath | `chan_mem_unit_l32` | killed | decoder read lanes against the reference |
 
-The split is 24 control rows and 25 datapath rows. By unit: `rtl/fe` 8,
-`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 12, `rtl/harq` 3 and
+The split is 23 control rows and 24 datapath rows. By unit: `rtl/fe` 8,
+`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 10, `rtl/harq` 3 and
 `rtl/enc` 10.
 
 ## Run time
 
-`make mutants` has not been timed in full on the 32-lane tests, because the
-rows of `seg_chain_unit` and `encpath_unit` still need 384-lane builds. The
-other 36 rows and the baselines of their ten tests took 3,647 s of processor
-time (user and system) on 32-lane builds, run one row at a time with
-`scripts/mutants.py run --only` and an empty ccache.
+The figures below were measured on a shared 8-processor machine under other
+load, with a ccache kept from earlier runs. Processor time is user plus system
+time of the whole command.
+
+| Command | Rows | Processor time | Wall time |
+|---|---|---|---|
+| `make mutants-all` with `--only` for the 36 rows of the 32-lane tests, 4 rows at a time, one compile job per row | 36 run, 2 of them line gone | 3,923 s | 1,867 s |
+| `scripts/mutants.py run --all` on the 13 rows of `seg_chain_unit` and `encpath_unit`, 2 rows at a time, beside the run above | 13 run | 1,422 s | 1,306 s |
+| `make mutants`, `MUTANTS_JOBS=4` | 2 run (the waived rows), 45 from records | 664 s | 190 s |
+
+The run from records is taken up by the twelve baselines, the two waived rows
+and the eqy proofs read from `proofs.tsv`.
