@@ -149,9 +149,10 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | SymbiYosys proofs, 22 tasks of 17 proofs | all pass | all pass | `make formal` |
 | Unit, model and top-level tests, proofs counted under `make formal` | 96 passed, none failed | all pass | `make test` |
 | The test command on a clean clone, 8 processors | passed in 2,183 s | half an hour aimed at | `.ci/run` |
-| Full default build at 450 MHz, slow corner | not measured on the current RTL, because the 384-lane core of the current RTL has not been synthesized (see known issues) | no negative slack | `make synth` |
-| Top without cores, slow corner, before placement | 942,509 cells, 160,616 um2; worst slack +125.1 ps (`rst_n` to the AXI-Lite valid outputs), data paths +787.4 ps and better | no negative slack | `make synth-top-rest` |
-| One core at 128 lanes, slow corner, after pre-placement buffering | 298,175 cells, 117 macros; worst slack +842.5 ps (core RTL before the narrowed scheduler read queue) | no negative slack | `make synth-core SYN_CORE_LANES=128` |
+| Full default build at 450 MHz, both cores and the top linked after pre-placement buffering, slow corner (core RTL without the registered RAM write and channel read controls) | 2,871,892 cells, 559,149 um2, 841 macros; worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), data paths +673.4 ps (input path scaler) and better, TNS 0; per unit in the table below | no negative slack | `make synth` |
+| One core at 384 lanes, the core of that build | 793,174 cells and 354 macros as synthesized, 906,223 after buffering; worst slack -932.1 ps as synthesized (channel bank read enable from the issue) and +746.7 ps after buffering | no negative slack after buffering | `make synth-core SYN_CORE_LANES=384` |
+| Run time and peak memory of `make synth` | core synthesis 1 h 36 min and 5.6 GB, top without cores 1 h 05 min and 3.3 GB (side by side), buffering and link 50 min and 10.5 GB | none | `make synth` |
+| The same chain at 32 lanes, current RTL | 1,052,412 cells, each core 105,113 cells and 34 macros; worst slack +588.5 ps (`rst_n` to `s_axil_bvalid`), data paths +692.4 ps | no negative slack | `make synth SYN_LANES=32` |
 | One core at 13 lanes, synthesized | 49,094 cells, of which the layer scheduler 12,461; worst slack +906.8 ps after pre-placement buffering | below 40,000, for a layout of the whole core | `make synth-core SYN_CORE_LANES=13` |
 | Layout of one core at 13 lanes after global routing, WC and BC | 75,506 standard cells and 19 macros, every net routed globally without overflow; worst setup slack +0.5 ps, worst hold slack +0.7 ps (core RTL without the registered bank writes, candidate reads and narrowed scheduler queue) | no negative slack | `make pnr` (the flow's `5_1_grt.json`) |
 | Layout after detailed routing | not measured, because detailed routing has not finished (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
@@ -162,14 +163,31 @@ The error-rate figures use the offsets found by `make model-tune` (BG1
 offset 2 and retry offset 3, BG2 offset 3 and retry offset 2), which are
 also the reset values of OFFSET_BG1 and OFFSET_BG2.
 
+Per unit of `make synth` (the first row above), after pre-placement
+buffering, slow corner. Every unit has TNS 0.
+
+| Unit | Cells | Macros | Area (um2) | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|
+| each decoder core | 906,223 | 354 | 192,683 | +928.0 | block state to the channel bank filler register |
+| data master | 236,244 | 95 | 57,010 | +678.8 | read split burst count to page |
+| input path | 268,410 | 0 | 34,235 | +673.4 | scaler first product stage |
+| encoder | 188,311 | 12 | 27,300 | +806.2 | pack beat count to job offset |
+| HARQ combiner | 129,511 | 0 | 16,155 | +921.6 | channel bank combine read into the pass |
+| segmentation and concatenation | 92,142 | 0 | 12,898 | +875.0 | writer beat count to request address |
+| HARQ master | 71,878 | 26 | 16,997 | +885.2 | read client free count to page |
+| front end | 55,592 | 0 | 7,583 | +946.5 | ring fetch to the HARQ lock |
+| port buffers and glue | 17,358 | 0 | 1,605 | +589.7 | `rst_n` to `s_axil_bvalid` |
+
 No release is named. Release 1.0 needs `make synth` and `make pnr` to pass
 on the current RTL.
 
 ## Known issues
 
-- `make synth` has no result on the current RTL, because its 384-lane core
-  has not been synthesized (about two hours and 6 GB). `make synth-flat`
-  does not fit a 24 GB machine.
+- The 384-lane figures of `make synth` come from the core RTL without the
+  registered APP and sign write controls, the channel read behind the
+  candidate and the lane-dependent widths. The current core RTL has been
+  synthesized at 13 and 32 lanes only. `make synth-flat` does not fit a
+  24 GB machine.
 - The power of the core's candidate reads, made in every cycle including
   stalls, has not been estimated.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`. The 200 ps
