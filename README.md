@@ -152,7 +152,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Full default build at 450 MHz, both cores and the top linked after pre-placement buffering, slow corner (core RTL without the registered RAM write and channel read controls) | 2,871,892 cells, 559,149 um2, 841 macros; worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), data paths +673.4 ps (input path scaler) and better, TNS 0; per unit in the table below | no negative slack | `make synth` |
 | One core at 384 lanes, the core of that build | 793,174 cells and 354 macros as synthesized, 906,223 after buffering; worst slack -932.1 ps as synthesized (channel bank read enable from the issue) and +746.7 ps after buffering | no negative slack after buffering | `make synth-core SYN_CORE_LANES=384` |
 | Run time and peak memory of `make synth` | core synthesis 1 h 36 min and 5.6 GB, top without cores 1 h 05 min and 3.3 GB (side by side), buffering and link 50 min and 10.5 GB | none | `make synth` |
-| The same chain at 32 lanes, current RTL | 1,052,412 cells, each core 105,113 cells and 34 macros; worst slack +588.5 ps (`rst_n` to `s_axil_bvalid`), data paths +692.4 ps | no negative slack | `make synth SYN_LANES=32` |
+| The same chain at 32 lanes, the same RTL | 1,052,412 cells, each core 105,113 cells and 34 macros; worst slack +588.5 ps (`rst_n` to `s_axil_bvalid`), data paths +692.4 ps | no negative slack | `make synth SYN_LANES=32` |
 | One core at 13 lanes, synthesized | 49,094 cells, of which the layer scheduler 12,461; worst slack +906.8 ps after pre-placement buffering | below 40,000, for a layout of the whole core | `make synth-core SYN_CORE_LANES=13` |
 | Layout of one core at 13 lanes after global routing, WC and BC | 75,506 standard cells and 19 macros, every net routed globally without overflow; worst setup slack +0.5 ps, worst hold slack +0.7 ps (core RTL without the registered bank writes, candidate reads and narrowed scheduler queue) | no negative slack | `make pnr` (the flow's `5_1_grt.json`) |
 | Layout after detailed routing | not measured, because detailed routing has not finished (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
