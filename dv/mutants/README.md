@@ -197,6 +197,12 @@ row runs and no record is written. `scripts/mutants.py` itself is not in the
 hash, so after a change to its verdict rules the records are renewed with `make
 mutants-all`.
 
+The make reads every included makefile, so a change to any of them, in
+any unit, changes the hash of every row. Whoever changes a file in a row's
+hash runs `make mutants` before committing and commits the rewritten
+`kills.tsv` with the change, because the records that a CI run writes are
+not kept.
+
 The summary line counts the rows run and the rows taken from records
 separately, for example `mutants: 49 rows, 2 run (2 killed), 45 from records
 (killed), 2 waived`. A row taken from its record prints `killed, record` with
