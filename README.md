@@ -101,7 +101,8 @@ Icarus Verilog.
 | `make test` | every unit, top-level and model test and the short proofs, ending with `N passed, N failed` |
 | `make run-<test>` | one test, for example `make run-tb_throughput` |
 | `make formal` | every SymbiYosys proof |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) against its test, a row whose inputs match its kill record taken from the record |
+| `make mutants-all` | every row run, the kill records rewritten |
 | `make coverage` | line, branch and cover point coverage of the top-level tests |
 | `make synth` | the full default build on ASAP7: the 384-lane core and the top without cores synthesized on their own and linked in OpenSTA |
 | `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, timed as synthesized and after pre-placement buffering |
@@ -145,7 +146,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Two transmissions of one RV against one, Eb/N0 -2 to 3 dB | never worse | never worse | `make harq-gain` |
 | Line and branch coverage of the RTL, all 76 top-level tests | lines 97.4 % (1,182 of 1,213), branches 97.6 % (1,741 of 1,784); per unit, lines 96.1 % (harq) to 100 % (dma) and branches 96.1 % (harq) to 99.2 % (dma) | 90 % per unit and in total | `make coverage` |
 | Cover points | 142 of 142 | all | `make coverage` |
-| Mutants, 49 rows | 47 killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
+| Mutants (deliberate test bugs), 47 rows | 45 killed, M23 and M39 proved equivalent by eqy and waived; every row run on the current tree and its kill recorded in `dv/mutants/kills.tsv` | all killed, at most two waived | `make mutants-all` |
 | SymbiYosys proofs, 22 tasks of 17 proofs | all pass | all pass | `make formal` |
 | Unit, model and top-level tests, proofs counted under `make formal` | 96 passed, none failed | all pass | `make test` |
 | The test command on a clean clone, 8 processors | passed in 2,183 s | half an hour aimed at | `.ci/run` |
