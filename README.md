@@ -226,6 +226,10 @@ on the current RTL.
 - Arms that are a bare `return` are excluded from coverage, because
   Verilator 5.052 counts an arm after its statement. Package functions carry
   no coverage points.
+- A mutant row's kill record is keyed by every file its build reads,
+  including every makefile, so a change to any makefile reruns every row
+  in CI (about 5,300 s of processor time) unless `kills.tsv` is renewed by
+  `make mutants` and committed with the change.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70
   minutes, and a change to any file of their hierarchy reruns them in CI.
 - The CI command takes 36 minutes on 8 processors, above the half hour
