@@ -104,7 +104,8 @@ Icarus Verilog.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) against its test, a row whose inputs match its kill record taken from the record |
 | `make mutants-all` | every row run, the kill records rewritten |
 | `make coverage` | line, branch and cover point coverage of the top-level tests |
-| `make synth` | the full default build on ASAP7: the 384-lane core and the top without cores synthesized on their own and linked in OpenSTA |
+| `make synth` | the full default build on ASAP7: the core and the top without cores synthesized on their own at `SYN_LANES` lanes (384 by default), both buffered before placement and linked in OpenSTA |
+| `make synth-link` | the buffering and link step of `make synth` on the netlists named by `SYN_CORE_NETLIST` and `SYN_REST_NETLIST` |
 | `make synth-core SYN_CORE_LANES=n` | one decoder core at n lanes, timed as synthesized and after pre-placement buffering |
 | `make synth-top-rest` | the full top with both cores as black boxes |
 | `make synth-flat` | the full default build synthesized in one run |
