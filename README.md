@@ -150,7 +150,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Mutants (deliberate test bugs), 47 rows | 45 killed, M23 and M39 proved equivalent by eqy and waived; every row run on the current tree and its kill recorded in `dv/mutants/kills.tsv` | all killed, at most two waived | `make mutants-all` |
 | SymbiYosys proofs, 22 tasks of 17 proofs | all pass | all pass | `make formal` |
 | Unit, model and top-level tests, proofs counted under `make formal` | 96 passed, none failed | all pass | `make test` |
-| The test command on a clean clone, 8 processors | passed in 2,183 s | half an hour aimed at | `.ci/run` |
+| The test command on a clean clone, empty HOME, 6 processors, every mutant row run | passed in 2,401 s, 11,578 s user and 717 s system time; 111 tests passed, 22 proof tasks, 45 rows killed and 2 waived, lines 97.3 %, branches 97.6 %, 142 of 142 cover points | half an hour aimed at; 100 minutes on 2 processors | `.ci/run` |
 | Full default build at 450 MHz, both cores and the top linked after pre-placement buffering, slow corner (core RTL without the registered RAM write and channel read controls) | 2,871,892 cells, 559,149 um2, 841 macros; worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), data paths +673.4 ps (input path scaler) and better, TNS 0; per unit in the table below | no negative slack | `make synth` |
 | One core at 384 lanes, the core of that build | 793,174 cells and 354 macros as synthesized, 906,223 after buffering; worst slack -932.1 ps as synthesized (channel bank read enable from the issue) and +746.7 ps after buffering | no negative slack after buffering | `make synth-core SYN_CORE_LANES=384` |
 | Run time and peak memory of `make synth` | core synthesis 1 h 36 min and 5.6 GB, top without cores 1 h 05 min and 3.3 GB (side by side), buffering and link 50 min and 10.5 GB | none | `make synth` |
@@ -233,9 +233,11 @@ on the current RTL.
   `make mutants` and committed with the change.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70
   minutes, and a change to any file of their hierarchy reruns them in CI.
-- The CI command takes 36 minutes on 8 processors, above the half hour
-  aimed at, and has not been timed on fewer processors. The instrumented
-  384-lane testbench build is its longest step.
+- `.ci/run` has not been timed on 2 processors. With the kill records
+  matching, its processor time is estimated at about 8,100 s (the 6-processor
+  run less the 4,826 s of the mutant rows plus 664 s for the baselines and
+  waived rows), which needs at least 68 minutes on 2 processors. On 6
+  processors it takes 40 minutes, above the half hour aimed at.
 - CI elaborates the 32-lane build only, because the 384-lane run takes about
   15 minutes.
 - A wrong-sign channel value above 31 minus the offset in a degree-one
