@@ -208,44 +208,8 @@ stream, set up before the block's data arrives with two sequential dividers,
 and splits runs at column boundaries, the filler range and Ncb. The
 accumulator reads, adds and writes one column per cycle. It forwards from
 the two previous writes, so back-to-back pieces for one column are never
-lost, and the first write of a column in a block starts from zero.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case (BG1, Zc 384, RV 0, no memory stalls)
-     - Filler bits
-     - Cycles per block, back to back
-     - Ideal at 64 LLRs per cycle
-   * - A = 8,000, E = 25,344, Qm 1
-     - 424
-     - 449
-     - 396
-   * - A = 8,000, E = 64,000, Qm 2
-     - 424
-     - 1,153
-     - 1,000
-   * - A = 8,000, E = 64,000, Qm 8
-     - 424
-     - 1,153
-     - 1,000
-   * - A = 8,424, E = 64,000, Qm 2
-     - 0
-     - 1,005
-     - 1,000
-
-A run that crosses a column boundary, the filler start or Ncb costs one
-cycle more. These figures come from the input-path unit test
-(``make run-rr_unit``). A lone block of the last row takes 1,088 cycles
-from its command to the loaded report, and one of the second row 1,236.
-
-Filler bits set the difference. Without filler, every stream of an RV 0
-block stays aligned to 64 circular-buffer positions, because Zc 384 and Ncb
-are multiples of 64, so a run never splits. The 424 filler bits of
-A = 8,000 shift every later position by 40 within its 64, and from there
-each run that reaches a column boundary splits into two pieces. The
-top-level fill test uses A = 8,424, which has no filler, and measures the
-same 1,088 and 1,005 cycles as the unit test for that block.
+lost, and the first write of a column in a block starts from zero. A run that
+crosses a column boundary, the filler start or Ncb costs one cycle more.
 
 HARQ combiner
 -------------
@@ -314,59 +278,6 @@ for this one, then reports the bank, which the sequencer releases undecoded.
 An error response on a write-back kills the job through the data mover's
 per-slot error capture like any other burst.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case (BG1, Zc 384, Ncb of 66 columns, E = 64,000)
-     - HARQ bus
-     - Cycles
-   * - pass, first transmission
-     - always ready, 40 to 120 cycles latency
-     - 392
-   * - pass, first transmission
-     - 70% ready, 20 to 200 cycles latency
-     - 392 to 402
-   * - pass, combining
-     - always ready
-     - 401
-   * - pass, combining
-     - 70% ready
-     - 464 to 478
-   * - fill modelled in the test
-     -
-     - 1,153
-   * - block to block, back to back
-     - always ready
-     - 1,154
-   * - block to block, back to back
-     - 70% ready
-     - 1,144 to 1,168
-   * - fill and pass in series
-     -
-     - 1,545 to 1,631
-   * - budget, half a block time (2,952 cycles from ``make run-core_bg1_z384``)
-     -
-     - 1,476
-
-These figures come from the combiner unit test (``make run-harq_unit``),
-which runs the combiner with the HARQ master, the data mover and the channel
-memories of two cores at ``LANES`` 384. The pass is counted from the input
-path's loaded report to the report to the sequencer. The input path is
-modelled there with a fill of 1,153 cycles, the figure that
-``make run-rr_unit`` measures at E = 64,000 for a block with 424 filler
-bits. Fill and pass in series take 1,545 to 1,631 cycles, above the
-budget of half a block time (1,476 cycles) for filling a bank with its HARQ
-pass, so that budget is missed. Because each pass overlaps the next fill,
-blocks still finish 1,144 to 1,168 cycles apart when they arrive back to
-back. The figures with 70% ready depend on the bus's random sequence.
-
-At the top level with a quiet memory (``make run-tb_fill_harq``), a BG1 Zc
-384 block at E_r = 64,000 without filler is filled in 1,088 cycles and
-combined in 392, so it reaches its core 1,480 cycles after its fill command, 4 cycles over the
-budget. Blocks reach the cores 1,005 cycles apart with or without HARQ, and
-both cores keep 2.854 information bits per clock with every job a HARQ first
-transmission (``make run-tb_throughput_harq``).
-
 Encode path
 -----------
 
@@ -407,26 +318,6 @@ done pulse of every write the job issued.
 The selection looks at ``cw_valid`` again in the second cycle after a
 ``cw_release``, so the core must by then present the next coded block or
 hold ``cw_valid`` low.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case (BG1, Zc 384, C = 3, E_r = 25,344, memory always ready)
-     - Coded bits per cycle
-   * - Qm 2, while write beats flow
-     - 56.9 (one beat per 9.0 cycles)
-   * - Qm 2, first token to job result
-     - 35.2 to 35.7
-   * - Qm 8, while write beats flow
-     - 56.0 (one beat per 9.1 cycles)
-   * - Qm 8, first token to job result
-     - 35.1 to 36.6
-   * - requirement, sustained
-     - 32
-
-These figures come from the encode-path unit test with ``uln_enc_core``
-(``make run-encpath_unit``). A block with a small Zc takes one cycle per
-piece of at most Zc bits on both sides of the core, so its rate is far lower.
 
 Encoder core
 ------------
@@ -486,21 +377,6 @@ Reader side. When the final step has been written the buffer is coded and
 ``cw_valid`` is raised with the block's parameters and slot. The rate
 matcher reads columns with ``cw_rd_en`` and ``cw_rd_col``, the data arriving
 two cycles later, and frees the buffer with ``cw_release``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case (BG1, Zc 384, reader always ready)
-     - Cycles
-   * - first column loaded to ``cw_valid``
-     - 357
-   * - block to block, back to back
-     - 335
-
-These figures come from the encoder core unit test
-(``make run-enc_core_unit``) at ``LANES`` 384. Back to back, the interval is
-set by the step walk, because the next program starts only after the last
-parity column of the current block has been written.
 
 Decoder core
 ------------
@@ -577,8 +453,156 @@ inverse rotation into the result buffer and checks the CB CRC on the way. A
 block whose CRC fails is decoded again from the unchanged channel bank with
 the retry offset when retry is enabled.
 
-Cycle budget
-------------
+Synthesis and layout
+--------------------
+
+``make synth``, ``make synth-core``, ``make synth-top-rest`` and
+``make pnr`` share ``syn/config.mk`` and ``syn/constraint.sdc``: ASAP7 and one
+clock of 2,222 ps (450 MHz). Every port is timed against a register in the
+SoC, and each side of a port gets 40 percent of the period, with a minimum
+delay of 5 percent (111 ps). Those registers are modelled by two virtual
+clocks whose latency is the insertion delay of a clock tree as deep as the
+block's own (320 ps at BC and 470 ps at WC for the 13-lane core). Inputs are
+launched with the late latency for setup and the early one for hold, and
+outputs are captured with the late latency. The block clock carries the same
+470 ps while it is ideal, so figures before the clock tree keep the
+40 percent budget, and the flow replaces it with the real tree once the
+clock is propagated. ``rst_n`` has an input delay of 200 ps, the budget of
+the reset-to-output paths through the AXI-Lite ready and valid outputs.
+Synthesis is timed at the slow corner.
+
+The two-core build synthesized flat does not fit a 24 GB machine, so
+``make synth`` synthesizes the core (``uln_core_top``) and the top with both
+cores as black boxes on their own, at ``SYN_LANES`` lanes (384 by default).
+Both cores are one module with the core number as a tied input, so one core
+netlist stands for both. Synthesis leaves every net unbuffered, and a net
+into tens of RAM macro pins then shows about a nanosecond that the flow
+removes at floorplan and placement. Both netlists are therefore buffered by
+``repair_design -pre_placement`` (fanout, slew and capacitance, no wire load
+and no sizing for timing), the top after ``buffer_ports`` as the flow does at
+placement, and OpenSTA links the two buffered netlists into ``uln_top`` with
+no black box left and times every path, including those across the core
+ports. ``rst_n`` paths to registers and macros are listed and left out,
+because the reset tree is built at placement, and its paths to outputs are
+timed with the reset input delay. ``make synth`` passes or fails on the
+linked figure. ``make synth-link`` repeats the buffering and link on the
+netlists named by ``SYN_CORE_NETLIST`` and ``SYN_REST_NETLIST``.
+``make synth-core`` times one core as synthesized and after the same
+buffering, and the second figure decides whether it passes. The procedures
+shared by the reports are in ``syn/report_procs.tcl``.
+
+Every macro write enable and address of the APP and sign memories comes
+straight from a flop. ``uln_ram_1r1w`` with ``WR_REG`` set takes the write
+enable and address a cycle ahead of the data and holds them in flops (the
+enable and the row selects reset). The core presents them from the update
+stage's next valid and tag and the termination unit's next stop value, so
+the write lands in the same cycle as it would without the registers. The
+channel bank is read every cycle for the entry queued behind the
+candidate, with its enable in a flop of its own, and the bank output register
+takes the word only when that entry becomes the candidate (``rd_take``), so
+the issue decision does not reach the bank pins. The bank address and enable
+pass through the select between the fill, combine and decoder reads in
+``uln_chan_mem``.
+
+Layout
+~~~~~~
+
+``make pnr`` places and routes one decoder core through the flat-port
+wrapper ``uln_core_top`` at ``PNR_LANES`` lanes, 13 by default. Thirteen is
+the smallest lane count at which the per-edge sign RAM and the Q RAM hold
+more than 4,096 bits and are mapped to register-file macros. At 8 lanes
+both stay flip-flops and the core is larger, so the smallest core that
+keeps every RAM in a macro is placed. The flow runs on four threads
+(``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
+global placement off. The timing repairs after placement, after the clock tree and after global
+routing run as the flow sets them, on both corners.
+
+After the flow, ``syn/report_pnr.tcl`` reads the final database with the
+flow's extracted parasitics and propagated clocks, and
+``scripts/pnr_check.py`` applies the pass criteria below. A missing report,
+a missing section or a line the script cannot parse fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Read from
+   * - every signal net with two or more terminals has a routed wire
+     - final database (``uln_pnr.rpt``)
+   * - no router DRC violation
+     - ``5_2_route.json`` and ``5_route_drc.rpt``
+   * - no unplaced instance
+     - final database
+   * - worst setup and hold slack at least zero and no negative total, at the WC and at the BC corner
+     - final database
+   * - the ``rst_n`` port feeds buffers only, and no net of its buffer tree drives more than 64 loads
+     - final database
+
+The gate-level test ``dv/gate/tb_core_gate.sv`` runs in Icarus on the
+routed netlist (``make pnr-gate``) or the synthesized one
+(``make pnr-gate-synth``) with the platform's RVT cell models, ``empty.v``
+and the RAM macro models in ``syn/models``. The flip-flop models start at
+X. ``rst_n`` is held low for one clock, and ``start_ready``,
+``bank_release`` and ``res_valid`` must then be known for 40 cycles. The
+payload of those handshakes (``bank_release_id``, ``res_slot``,
+``res_block``, ``res_status``) and the RAM read data stay unknown until
+their first transfer. The test then loads and decodes every block of
+``dv/tests/cases/lanes32.blk`` that fits the lane count, the first one
+straight after reset, and checks the hard decisions, iteration count and
+the syndrome, CRC and retry flags against the model's values. At 13 lanes
+these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
+``make pnr-rtl`` runs the same blocks on the RTL core.
+
+The layout figures in the README, and the gate-level results below, are
+from the 13-lane core of an older core RTL, without the registered bank
+writes, the candidate reads and the narrowed scheduler read queue. Its
+detailed routing has not finished, so the routed netlist has not been run
+(``make pnr-gate``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (13 lanes, core RTL of that layout)
+     - Result
+     - Make target
+   * - synthesized netlist, started from X
+     - control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model
+     - ``make pnr-gate-synth``
+   * - the same blocks on the RTL core
+     - 9 of 9 blocks as the model
+     - ``make pnr-rtl``
+
+Hold
+~~~~
+
+Two groups of paths need hold buffers in the layout. The first are inputs
+that reach a register or a macro through little logic. Inside the full build
+they come from flip-flops on the same clock tree, so the virtual clocks of
+``syn/constraint.sdc`` give the SoC registers the insertion delay of a tree
+as deep as the block's own. Counted from the ideal clock edge instead, the
+111 ps minimum input delay would leave most of the insertion delay to be
+made up by hold buffers on every such input.
+
+The second are RAM macro pins driven straight from flip-flops. The flow
+builds the macros a clock tree of their own, which reaches them later than
+the register tree, and the register-file macro models have a hold time of
+50 ps on every input against a clock-to-output of about 54 ps.
+
+The number of hold buffers with the current constraints is not measured,
+because no layout with them has finished.
+
+Performance
+-----------
+
+Each figure below was measured by the make target named with it, in RTL
+simulation at ``LANES`` 384 unless a lane count is given, except where it is
+marked as a prediction of the code-table generator. The generic gate counts
+under Size of the top without its cores come from the Yosys command given
+there. The figures against the specification's targets and the sign-off
+figures are in the README.
+
+Decoder cycle budget
+~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -600,14 +624,279 @@ Cycle budget
      - ``make code-rom`` (prediction)
    * - limit for 2.5 payload bits per cycle (8,424 bits)
      - 3,369
-     - requirement
+     - specification
 
 The generator's pipeline model assumes the leaf latencies as instantiated:
 channel read 2 cycles, shifter 2 stages, minimum search 2 and update 2
 cycles. Changing any of them requires regenerating the code table.
 
+Input path fill times
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, RV 0, no memory stalls)
+     - Filler bits
+     - Cycles per block, back to back
+     - Ideal at 64 LLRs per cycle
+   * - A = 8,000, E = 25,344, Qm 1
+     - 424
+     - 449
+     - 396
+   * - A = 8,000, E = 64,000, Qm 2
+     - 424
+     - 1,153
+     - 1,000
+   * - A = 8,000, E = 64,000, Qm 8
+     - 424
+     - 1,153
+     - 1,000
+   * - A = 8,424, E = 64,000, Qm 2
+     - 0
+     - 1,005
+     - 1,000
+
+These figures come from the input-path unit test (``make run-rr_unit``). A
+lone block of the last row takes 1,088 cycles from its command to the loaded
+report, and one of the second row 1,236.
+
+Filler bits set the difference. Without filler, every stream of an RV 0
+block stays aligned to 64 circular-buffer positions, because Zc 384 and Ncb
+are multiples of 64, so a run never splits. The 424 filler bits of
+A = 8,000 shift every later position by 40 within its 64, and from there
+each run that reaches a column boundary splits into two pieces. The
+top-level fill test uses A = 8,424, which has no filler.
+
+HARQ pass times
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, Ncb of 66 columns, E = 64,000)
+     - HARQ bus
+     - Cycles
+   * - pass, first transmission
+     - always ready, 40 to 120 cycles latency
+     - 392
+   * - pass, first transmission
+     - 70% ready, 20 to 200 cycles latency
+     - 392 to 402
+   * - pass, combining
+     - always ready
+     - 401
+   * - pass, combining
+     - 70% ready
+     - 464 to 478
+   * - fill modelled in the test
+     -
+     - 1,153
+   * - block to block, back to back
+     - always ready
+     - 1,154
+   * - block to block, back to back
+     - 70% ready
+     - 1,144 to 1,168
+   * - fill and pass in series
+     -
+     - 1,545 to 1,631
+   * - budget, half a block time of 2,952 cycles
+     -
+     - 1,476
+
+These figures come from the combiner unit test (``make run-harq_unit``),
+which runs the combiner with the HARQ master, the data mover and the channel
+memories of two cores at ``LANES`` 384. The pass is counted from the input
+path's loaded report to the report to the sequencer. The input path is
+modelled there with a fill of 1,153 cycles, the figure that
+``make run-rr_unit`` measures at E = 64,000 for a block with 424 filler
+bits. Fill and pass in series miss the budget of half a block time for
+filling a bank with its HARQ pass. Because each pass overlaps the next fill,
+blocks that arrive back to back still finish within the budget of a block
+time. The figures with 70% ready depend on the bus's random sequence.
+
+Fill at the top level
+~~~~~~~~~~~~~~~~~~~~~
+
+``make run-tb_fill_harq`` measures the fill of a BG1 Zc 384 block with
+A = 8,424 (no filler) at the top level with a quiet memory, once without
+HARQ and once as a HARQ first transmission. The interval is the time
+between blocks handed to the cores when the jobs are posted together, and
+the hand-over is the time from the sequencer's fill command to the bank
+handed over for a job alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Without HARQ
+     - HARQ first transmission
+   * - E_r = 64,000, interval
+     - 1,005
+     - 1,005
+   * - E_r = 64,000, hand-over
+     - 1,090
+     - 1,480 (fill 1,088, pass 392)
+   * - E_r = 25,344, interval
+     - 401
+     - 403
+   * - E_r = 25,344, hand-over
+     - 468
+     - 858
+   * - budget, half a block time
+     - 1,476
+     - 1,476
+
+With HARQ the hand-over at E_r = 64,000 misses the budget, because the pass
+follows the fill. The interval stays at that of the fill, because each pass
+overlaps the next fill.
+
+Encoder core times
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, reader always ready)
+     - Cycles
+   * - first column loaded to ``cw_valid``
+     - 357
+   * - block to block, back to back
+     - 335
+
+These figures come from the encoder core unit test
+(``make run-enc_core_unit``) at ``LANES`` 384. Back to back, the interval is
+set by the step walk, because the next program starts only after the last
+parity column of the current block has been written.
+
+Encode path rate
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (BG1, Zc 384, C = 3, E_r = 25,344, memory always ready)
+     - Coded bits per cycle
+   * - Qm 2, while write beats flow
+     - 56.9 (one beat per 9.0 cycles)
+   * - Qm 2, first token to job result
+     - 35.2 to 35.7
+   * - Qm 8, while write beats flow
+     - 56.0 (one beat per 9.1 cycles)
+   * - Qm 8, first token to job result
+     - 35.1 to 36.6
+   * - budget, sustained
+     - 32
+
+These figures come from the encode-path unit test with ``uln_enc_core``
+(``make run-encpath_unit``). A block with a small Zc takes one cycle per
+piece of at most Zc bits on both sides of the core, so its rate is far lower.
+
+At the top level, eight BG1 Zc 384 encodes of G = 25,344 posted together
+give 50.6 coded bits per cycle between the first and the last record
+response (``make run-tb_encode_throughput``).
+
+Data mover rate
+~~~~~~~~~~~~~~~
+
+A read client of the data mover sustains 0.998 beats per cycle at 200
+cycles of memory latency, against a budget of one beat per cycle
+(``make run-dma_unit``).
+
+Full build
+~~~~~~~~~~
+
+``make synth`` gives the totals in the sign-off table of the README. Those
+figures and the ones below come from a core RTL older than the current one,
+without the registered APP and sign write controls, the channel read behind
+the candidate and the lane-dependent widths. The table gives each unit after
+pre-placement buffering at the slow corner. Every unit has TNS 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Worst slack (ps)
+     - Worst path
+   * - each decoder core
+     - 906,223
+     - 354
+     - 192,683
+     - +928.0
+     - block state to the channel bank filler register
+   * - data master
+     - 236,244
+     - 95
+     - 57,010
+     - +678.8
+     - read split burst count to page
+   * - input path
+     - 268,410
+     - 0
+     - 34,235
+     - +673.4
+     - scaler first product stage
+   * - encoder
+     - 188,311
+     - 12
+     - 27,300
+     - +806.2
+     - pack beat count to job offset
+   * - HARQ combiner
+     - 129,511
+     - 0
+     - 16,155
+     - +921.6
+     - channel bank combine read into the pass
+   * - segmentation and concatenation
+     - 92,142
+     - 0
+     - 12,898
+     - +875.0
+     - writer beat count to request address
+   * - HARQ master
+     - 71,878
+     - 26
+     - 16,997
+     - +885.2
+     - read client free count to page
+   * - front end
+     - 55,592
+     - 0
+     - 7,583
+     - +946.5
+     - ring fetch to the HARQ lock
+   * - port buffers and glue
+     - 17,358
+     - 0
+     - 1,605
+     - +589.7
+     - ``rst_n`` to ``s_axil_bvalid``
+
+The other synthesis runs of that RTL gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Make target
+   * - one core at 384 lanes, the core of that build
+     - 793,174 cells and 354 macros as synthesized, worst slack -932.1 ps (channel bank read enable from the issue), and +746.7 ps after buffering
+     - ``make synth-core SYN_CORE_LANES=384``
+   * - the ``make synth`` chain at 32 lanes
+     - 1,052,412 cells, each core 105,113 cells and 34 macros, worst slack +588.5 ps (``rst_n`` to ``s_axil_bvalid``), data paths +692.4 ps
+     - ``make synth SYN_LANES=32``
+   * - run time and peak memory of ``make synth``
+     - core synthesis 1 h 36 min and 5.6 GB, top without cores 1 h 05 min and 3.3 GB run beside it, buffering and link 50 min and 10.5 GB
+     - ``make synth``
+
 Core size
----------
+~~~~~~~~~
 
 Nearly all of a core scales with ``LANES``. The layer scheduler grows only
 through the lifting sizes it has to serve: its shifts, rotations and fill
@@ -615,7 +904,8 @@ bounds are as wide as the largest lifting size that fits (4 bits at 13
 lanes, 9 at 384), and its 20-entry read queue holds 36 bits per entry at 13
 lanes and 56 at 384. Every other field that holds a shift, rotation or
 fill bound is as wide as ``LANES`` needs, and so are the unload's rotation
-table and bit count. At 13 lanes the core is 49,094 cells
+table and bit count. At 13 lanes the core is 49,094 cells, with a worst
+slack of +906.8 ps after pre-placement buffering
 (``make synth-core SYN_CORE_LANES=13``). The code tables of the scheduler do
 not depend on ``LANES`` and keep it above the 40,000 cells at which a block
 is placed whole.
@@ -652,7 +942,7 @@ is placed whole.
      - the rest
 
 Size of the top without its cores
----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-top-rest`` synthesizes the default build at ``LANES`` 384 in
 the OpenROAD flow on ASAP7 with both decoder cores as black boxes. It gives
@@ -750,185 +1040,3 @@ and their filler and lane masks, and selects each write-back beat from 12
 candidates. A column takes six bus beats at Zc 384, so combining 64 lanes
 per beat as the stored bytes arrive would need only 64 adders. That would
 move the bank read ahead of the stored bytes and is not done.
-
-Synthesis and layout
---------------------
-
-``make synth``, ``make synth-core``, ``make synth-top-rest`` and
-``make pnr`` share ``syn/config.mk`` and ``syn/constraint.sdc``: ASAP7 and one
-clock of 2,222 ps (450 MHz). Every port is timed against a register in the
-SoC, and each side of a port gets 40 percent of the period, with a minimum
-delay of 5 percent (111 ps). Those registers are modelled by two virtual
-clocks whose latency is the insertion delay of a clock tree as deep as the
-block's own (320 ps at BC and 470 ps at WC for the 13-lane core). Inputs are
-launched with the late latency for setup and the early one for hold, and
-outputs are captured with the late latency. The block clock carries the same
-470 ps while it is ideal, so figures before the clock tree keep the
-40 percent budget, and the flow replaces it with the real tree once the
-clock is propagated. ``rst_n`` has an input delay of 200 ps, the budget of
-the reset-to-output paths through the AXI-Lite ready and valid outputs.
-Synthesis is timed at the slow corner.
-
-The two-core build synthesized flat does not fit a 24 GB machine, so
-``make synth`` synthesizes the core (``uln_core_top``) and the top with both
-cores as black boxes on their own, at ``SYN_LANES`` lanes (384 by default).
-Both cores are one module with the core number as a tied input, so one core
-netlist stands for both. Synthesis leaves every net unbuffered, and a net
-into tens of RAM macro pins then shows about a nanosecond that the flow
-removes at floorplan and placement. Both netlists are therefore buffered by
-``repair_design -pre_placement`` (fanout, slew and capacitance, no wire load
-and no sizing for timing), the top after ``buffer_ports`` as the flow does at
-placement, and OpenSTA links the two buffered netlists into ``uln_top`` with
-no black box left and times every path, including those across the core
-ports. ``rst_n`` paths to registers and macros are listed and left out,
-because the reset tree is built at placement, and its paths to outputs are
-timed with the reset input delay. ``make synth`` passes or fails on the
-linked figure. ``make synth-link`` repeats the buffering and link on the
-netlists named by ``SYN_CORE_NETLIST`` and ``SYN_REST_NETLIST``.
-``make synth-core`` times one core as synthesized and after the same
-buffering, and the second figure decides whether it passes. The procedures
-shared by the reports are in ``syn/report_procs.tcl``.
-
-Every macro write enable and address of the APP and sign memories comes
-straight from a flop. ``uln_ram_1r1w`` with ``WR_REG`` set takes the write
-enable and address a cycle ahead of the data and holds them in flops (the
-enable and the row selects reset). The core presents them from the update
-stage's next valid and tag and the termination unit's next stop value, so
-the write lands in the same cycle as before. The channel bank is read every
-cycle for the entry queued behind the candidate, with its enable in a flop
-of its own, and the bank output register takes the word only when that entry
-becomes the candidate (``rd_take``), so the issue decision no longer reaches
-the bank pins. The bank address and enable still pass through the select
-between the fill, combine and decoder reads in ``uln_chan_mem``.
-
-Layout
-~~~~~~
-
-``make pnr`` places and routes one decoder core through the flat-port
-wrapper ``uln_core_top`` at ``PNR_LANES`` lanes, 13 by default. Thirteen is
-the smallest lane count at which the per-edge sign RAM and the Q RAM hold
-more than 4,096 bits and are mapped to register-file macros. At 8 lanes
-both stay flip-flops and the core is larger, so the smallest core that
-keeps every RAM in a macro is placed. The flow runs on four threads
-(``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
-global placement off.
-The timing repairs after placement, after the clock tree and after global
-routing run as the flow sets them, on both corners.
-
-After the flow, ``syn/report_pnr.tcl`` reads the final database with the
-flow's extracted parasitics and propagated clocks, and
-``scripts/pnr_check.py`` applies the pass criteria below. A missing report,
-a missing section or a line the script cannot parse fails the target.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Criterion
-     - Read from
-   * - every signal net with two or more terminals has a routed wire
-     - final database (``uln_pnr.rpt``)
-   * - no router DRC violation
-     - ``5_2_route.json`` and ``5_route_drc.rpt``
-   * - no unplaced instance
-     - final database
-   * - worst setup and hold slack at least zero and no negative total, at the WC and at the BC corner
-     - final database
-   * - the ``rst_n`` port feeds buffers only, and no net of its buffer tree drives more than 64 loads
-     - final database
-
-The gate-level test ``dv/gate/tb_core_gate.sv`` runs in Icarus on the
-routed netlist (``make pnr-gate``) or the synthesized one
-(``make pnr-gate-synth``) with the platform's RVT cell models, ``empty.v``
-and the RAM macro models in ``syn/models``. The flip-flop models start at
-X. ``rst_n`` is held low for one clock, and ``start_ready``,
-``bank_release`` and ``res_valid`` must then be known for 40 cycles. The
-payload of those handshakes (``bank_release_id``, ``res_slot``,
-``res_block``, ``res_status``) and the RAM read data stay unknown until
-their first transfer. The test then loads and decodes every block of
-``dv/tests/cases/lanes32.blk`` that fits the lane count, the first one
-straight after reset, and checks the hard decisions, iteration count and
-the syndrome, CRC and retry flags against the model's values. At 13 lanes
-these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
-``make pnr-rtl`` runs the same blocks on the RTL core.
-
-Hold repair
-~~~~~~~~~~~
-
-The figures below are from a layout made with the earlier port constraints,
-whose minimum input delay was counted from the ideal clock edge. The
-virtual clocks of ``syn/constraint.sdc`` model the insertion delay that was
-missing, and no layout has run with them yet. The hold repair after the
-clock tree of that 13-lane layout inserts 11,796 buffers, on a core RTL without the registered channel-bank writes, the
-candidate reads and the narrowed scheduler read queue
-(``make pnr-report PNR_STAGE=4_cts`` on the ``make pnr`` run). Most sit on
-paths from the block's input ports. The minimum input delay of 111 ps is
-counted from the ideal clock edge, but inside the block the propagated
-clock reaches the flip-flops 320 to 330 ps (BC) and 470 to 480 ps (WC)
-after the clock port, and the RAM macros up to 440 ps (BC). The clock
-insertion delay of the flip-flop that drives the input outside the block is
-not modelled. Every input that reaches a register or a macro through little
-logic therefore needs 200 to 300 ps more delay. Inside the full build these
-inputs come from flip-flops on the same clock tree.
-
-The rest sit in front of RAM macro pins driven straight from flip-flops. The
-flow builds the macros their own clock tree, which reaches them 50 to 130 ps
-after the register tree at BC, and the register-file macro models have a
-hold time of 50 ps on every input against a clock-to-output of about 54 ps.
-No path from one flip-flop to another violates hold before the repair.
-
-The endpoints below were found by running the flow's clock tree commands
-again on the placed database (``3_place.odb``) in OpenROAD by hand, before
-the repair. No make target reproduces them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Hold endpoints before the repair, BC
-     - Endpoints
-     - Worst slack (ps)
-   * - input port to a channel bank macro (fill and combiner write data)
-     - 272
-     - -303
-   * - input port to a flip-flop (block parameters, written mask, scheduler, unload, CRC)
-     - 437
-     - -188
-   * - flip-flop to a RAM macro pin (APP, check-message, Q, sign and info RAMs)
-     - 581
-     - -111
-   * - flip-flop to flip-flop
-     - 0
-     -
-
-At WC the flow's repair log gives 828 endpoints before the repair, worst
-slack -365.8 ps. The buffers by the unit of the pin each chain feeds are
-listed below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Pin fed
-     - Hold buffers
-   * - between input ports and their input buffers
-     - 3,417
-   * - channel banks, flip-flops
-     - 2,531
-   * - channel banks, macro pins
-     - 2,175
-   * - core control registers
-     - 1,531
-   * - APP RAM
-     - 838
-   * - check-message RAM
-     - 556
-   * - Q RAM
-     - 442
-   * - sign RAM
-     - 175
-   * - unload
-     - 100
-   * - issue
-     - 18
-   * - info RAM
-     - 11
-   * - CRC
-     - 2
