@@ -471,8 +471,8 @@ clock is propagated. ``rst_n`` has an input delay of 200 ps, the budget of
 the reset-to-output paths through the AXI-Lite ready and valid outputs.
 Synthesis is timed at the slow corner.
 
-The two-core build synthesized flat does not fit a 24 GB machine, so
-``make synth`` synthesizes the core (``uln_core_top``) and the top with both
+The two-core build synthesized flat (``make synth-flat``) does not fit a
+24 GB machine, so ``make synth`` synthesizes the core (``uln_core_top``) and the top with both
 cores as black boxes on their own, at ``SYN_LANES`` lanes (384 by default).
 Both cores are one module with the core number as a tied input, so one core
 netlist stands for both. Synthesis leaves every net unbuffered, and a net
@@ -487,8 +487,9 @@ because the reset tree is built at placement, and its paths to outputs are
 timed with the reset input delay. ``make synth`` passes or fails on the
 linked figure. ``make synth-link`` repeats the buffering and link on the
 netlists named by ``SYN_CORE_NETLIST`` and ``SYN_REST_NETLIST``.
-``make synth-core`` times one core as synthesized and after the same
-buffering, and the second figure decides whether it passes. The procedures
+``make synth-core`` times one core at ``SYN_CORE_LANES`` lanes as
+synthesized and after the same buffering, and the second figure decides
+whether it passes. The procedures
 shared by the reports are in ``syn/report_procs.tcl``.
 
 Every macro write enable and address of the APP and sign memories comes
@@ -514,13 +515,16 @@ more than 4,096 bits and are mapped to register-file macros. At 8 lanes
 both stay flip-flops and the core is larger, so the smallest core that
 keeps every RAM in a macro is placed. The flow runs on four threads
 (``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
-global placement off. The timing repairs after placement, after the clock tree and after global
-routing run as the flow sets them, on both corners.
+global placement off. The timing repairs after placement, after the clock
+tree and after global routing run as the flow sets them, on both corners.
 
 After the flow, ``syn/report_pnr.tcl`` reads the final database with the
 flow's extracted parasitics and propagated clocks, and
 ``scripts/pnr_check.py`` applies the pass criteria below. A missing report,
 a missing section or a line the script cannot parse fails the target.
+``make pnr-report`` and ``make pnr-check`` repeat the two steps on an
+existing run, and ``PNR_STAGE=4_cts`` makes the report read the database
+after the clock tree instead.
 
 .. list-table::
    :header-rows: 1
