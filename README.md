@@ -108,7 +108,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 
 | Sign-off check | Result | Pass criterion | Make target |
 |---|---|---|---|
-| Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner, older core RTL | 2,871,892 cells, 559,149 um2, 841 macros, worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), data paths +673.4 ps (input path scaler) and better, TNS 0 | no negative slack | `make synth` |
+| Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner, older core RTL | 2,871,892 cells, 559,149 um2, 841 macros, worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), TNS 0, per unit in `doc/architecture.rst` | no negative slack | `make synth` |
 | Layout of one core at 13 lanes, older core RTL, after global routing, WC and BC | 75,506 standard cells and 19 macros, every net routed globally without overflow, worst setup slack +0.5 ps, worst hold slack +0.7 ps. Detailed routing has not finished, so the pass criteria are not checked | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
 | Gate-level test of the routed core, started from X | not run, because detailed routing has not finished | every control output known after reset, every block as the model | `make pnr-gate` |
 | Line and branch coverage of the RTL, cover points | lines 97.3 %, branches 97.6 %, every unit at least 90 %, 142 of 142 cover points | 90 % per unit and in total, every cover point | `make coverage` |
