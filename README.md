@@ -115,7 +115,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Mutants (deliberate test bugs), 47 rows | 45 killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
 | SymbiYosys proofs | 22 tasks of 17 proofs pass | all pass | `make formal` |
 | Unit, model and top-level tests, proofs counted under `make formal` | 111 passed, none failed | all pass | `make test` |
-| CI on a clean clone, empty HOME, no standard input | 2 processors (taskset): passed in 75 min 44 s, 8,361 s user and 442 s system time, 15 of the 45 killed mutant rows reran because their kill records did not match. 6 processors: passed in 2,401 s, 11,578 s user and 717 s system time, every mutant row run | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| CI on a clean clone with an empty HOME | 2 processors (taskset, no standard input): passed in 75 min 44 s, 8,361 s user and 442 s system time, 15 of the 45 killed mutant rows reran because their kill records did not match. 6 processors: passed in 2,401 s, 11,578 s user and 717 s system time, every mutant row run | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
 The coverage, mutant, proof and test figures are those of the 6-processor
 `.ci/run`. No release is named. Release 1.0 needs `make synth` and
