@@ -35,6 +35,7 @@ module uln_term
   logic layer_done;
   logic layer_fail;
   logic layer_changed;
+  logic early_stop;
 
   // per-lane check parity and change over the layer's writes
   always_comb begin
@@ -71,6 +72,8 @@ module uln_term
     end
   end
 
+  assign early_stop = early_term_en && (count_next >= target);
+
   // The stop is registered in the cycle after the layer's last write, which is the earliest
   // cycle the next layer can write, and blocks that write. Its next value is given out as well,
   // because the memories register their write enables.
@@ -78,7 +81,7 @@ module uln_term
     if (start) begin
       stop_next = 1'b0;
     end else if (layer_done && !stop) begin
-      stop_next = early_term_en && (count_next >= target);
+      stop_next = early_stop;
     end else begin
       stop_next = stop;
     end
@@ -100,7 +103,7 @@ module uln_term
     end else if (layer_done && !stop) begin
       count <= count_next;
       iterations <= wr_tag.sweep;
-      attempt_end <= wr_tag.attempt_last || (early_term_en && (count_next >= target));
+      attempt_end <= wr_tag.attempt_last || early_stop;
     end
   end
 
