@@ -1,6 +1,6 @@
 -f rtl/uln.f
--f rtl/core/core.f
 -f rtl/core/datapath.f
+-f rtl/core/core.f
 -f rtl/dma/dma.f
 -f rtl/fe/fe.f
 -f rtl/seg/seg.f

@@ -44,5 +44,5 @@ pnr-rtl:
 	$(MAKE) --no-print-directory $(BUILD)/pnr_rtl/Vtb_core
 	$(call core_tb_run,pnr_rtl,+blocks=$(GATE_BLOCKS))
 
-$(BUILD)/pnr_rtl/Vtb_core: dv/unit/core/tb_core.sv $(shell $(PYTHON) scripts/flist.py rtl/uln.f) $(shell cat rtl/core/core.f)
+$(BUILD)/pnr_rtl/Vtb_core: dv/unit/core/tb_core.sv $(shell $(PYTHON) scripts/flist.py rtl/uln.f) $(shell cat rtl/core/datapath.f rtl/core/core.f)
 	$(call core_tb_build,$(PNR_LANES))

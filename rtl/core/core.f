@@ -1,5 +1,3 @@
-rtl/core/uln_code_rom_pkg.sv
-rtl/core/uln_core_pkg.sv
 rtl/core/uln_layer_sched.sv
 rtl/core/uln_core_issue.sv
 rtl/core/uln_core_drain.sv

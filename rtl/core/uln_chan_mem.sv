@@ -1,9 +1,10 @@
 module uln_chan_mem
   import uln_pkg::*;
+  import uln_core_pkg::*;
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned CHAN_LATENCY = 2,
-    localparam int unsigned FILL_W = $clog2(LANES + 1)
+    localparam int unsigned FILL_W = fill_width(LANES)
 ) (
     input logic clk,
     input logic rst_n,
