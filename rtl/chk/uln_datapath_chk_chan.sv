@@ -1,10 +1,11 @@
 `default_nettype none
 module uln_datapath_chk_chan
   import uln_pkg::*;
+  import uln_core_pkg::*;
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned CHAN_LATENCY = 2,
-    localparam int unsigned FILL_W = $clog2(LANES + 1)
+    localparam int unsigned FILL_W = fill_width(LANES)
 ) (
     input logic clk,
     input logic rst_n,
