@@ -23,8 +23,10 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 endif
 
 # common verilator options for simulation builds
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique \
-	-j $(JOBS) -Irtl -Iinclude --Mdir
+# a $error or $fatal at elaboration stops the build, as an implicit net does, and other warnings
+# are only printed
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-IMPLICIT -Werror-USERERROR -Werror-USERFATAL \
+	--x-assign unique --x-initial unique -j $(JOBS) -Irtl -Iinclude --Mdir
 
 TESTS :=
 # builds that take longest, made first by make test and make coverage; each makefile that defines
