@@ -137,8 +137,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 ELAB_LANES ?= 32
 # yosys defines SYNTHESIS, so the RAM wrappers take their macro branch and the macro models are read
 ELAB_MODELS = $(wildcard syn/models/*.sv)
+# under -q slang's messages go to the log only, so a failed read prints its errors from there
 .PHONY: elab
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys_$(ELAB_LANES).log -p "read_slang $(RTL_FILES) $(ELAB_MODELS) --top uln_top -G LANES=$(ELAB_LANES); hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys_$(ELAB_LANES).log -p "read_slang $(RTL_FILES) $(ELAB_MODELS) --top uln_top -G LANES=$(ELAB_LANES); hierarchy -check -top uln_top; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
+	  || { grep -A 2 ': error: ' $(BUILD)/elab/yosys_$(ELAB_LANES).log; exit 1; }
 	@echo "elab (LANES=$(ELAB_LANES)): no latch, loop, undriven or multiply driven net"
