@@ -69,7 +69,8 @@ TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 # four times as much wall-clock time, but never before FORMAL_WALL_MIN, because under a CI load of
 # about 30 on 8 processors a solver gets a quarter of one and 480 s stopped two-minute tasks. A
 # failed pdr run leaves only an aiger witness, so the trace is replayed with the yosys simulator,
-# which is much faster here than the smt replay.
+# which is much faster here than the smt replay. Slang's errors, such as a $error at elaboration,
+# reach only the model's own log, so they are printed from there.
 define formal_task
 .PHONY: formal-task_$(1)_$(2)
 formal-task_$(1)_$(2):
@@ -89,6 +90,7 @@ formal-task_$(1)_$(2):
 	    reason="stopped with exit $$$$status, a solver may have used its $(FORMAL_LIMIT_$(1)) s"; \
 	  else reason=$$$$(grep -o "DONE ([A-Z]*" $$$$dir.log | tail -n 1 | cut -c7-); fi; \
 	  grep -E "failed assertion|Assert failed|ERROR|error:" $$$$dir.log | head -n 5; \
+	  grep -s -A 2 ": error: " $$$$dir/model/design.log | head -n 9; \
 	  if [ -f $$$$dir/engine_0/trace.aiw ]; then \
 	    yosys-witness aiw2yw $$$$dir/engine_0/trace.aiw $$$$dir/model/design_aiger.ywa \
 	      $$$$dir/trace.yw > /dev/null && \
