@@ -231,6 +231,10 @@ the encoder and the HARQ combiner out and runs ``tb_harq_none`` and
 every build. A test is run with ``make run-tb_<name>`` and passes only when
 the simulator exits with 0 and prints ``PASS``. Its log is
 ``build/tb_<name>/sim.log``. Every run uses ``+verilator+seed+7``.
+A ``$error`` or ``$fatal`` at elaboration, such as a failed parameter check,
+stops every simulation build (``-Werror-USERERROR -Werror-USERFATAL``), the
+lint, ``make elab`` and every proof, while most other Verilator warnings of a
+simulation build are only printed.
 
 The HARQ tests program HARQ_BASE to 0xFFF8_0000 and HARQ_STRIDE to 0x1_A9C0
 at start, so process addresses cross the 4 GB line, and read CAPABILITY and
