@@ -5,8 +5,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Every port is timed against a register in the SoC, whose clock arrives through a tree as deep as
 # this block's own (320 ps at BC and 470 ps at WC for the 13-lane core). Those registers are
 # modelled by virtual clocks with that latency, so that inputs are not launched at the ideal edge
-# while the propagated clock reaches the capturing registers hundreds of picoseconds later. A
-# virtual clock stays ideal when the flow propagates the clocks after the clock tree.
+# while the propagated clock reaches the capturing registers hundreds of picoseconds later.
+# The latency is given as source latency because the flow propagates every clock after the clock
+# tree, virtual ones included, and OpenSTA then drops network latency from a clock with no tree.
+# Without it hold repair sees every input launched at the ideal edge.
 set soc_tree_early 320
 set soc_tree_late 470
 
@@ -15,9 +17,9 @@ set soc_tree_late 470
 # the setup capture 150 ps earlier at WC. Output hold at BC is then stricter than the SoC needs.
 create_clock -name soc_launch -period $clk_period
 create_clock -name soc_capture -period $clk_period
-set_clock_latency -min $soc_tree_early [get_clocks soc_launch]
-set_clock_latency -max $soc_tree_late [get_clocks soc_launch]
-set_clock_latency $soc_tree_late [get_clocks soc_capture]
+set_clock_latency -source -min $soc_tree_early [get_clocks soc_launch]
+set_clock_latency -source -max $soc_tree_late [get_clocks soc_launch]
+set_clock_latency -source $soc_tree_late [get_clocks soc_capture]
 
 # The same latency on the ideal block clock keeps setup on every port at the budget below before
 # the clock tree exists, and is replaced by the real tree once the clock is propagated. Hold from
