@@ -16,6 +16,11 @@
       "spec_harq_wait_order": test_spec_harq_wait_order();
       "spec_min_rings": test_spec_min_rings();
       "spec_harq_opcode_order": test_spec_harq_opcode_order();
+      "spec_abort_finished": test_spec_abort_finished();
+      "spec_record_hold": test_spec_record_hold();
+      "spec_quiesce_fetch": test_spec_quiesce_fetch();
+      "spec_reset_state": test_spec_reset_state();
+      "spec_enable_rewrite": test_spec_enable_rewrite();
       default: found = 1'b0;
     endcase
   endtask
@@ -934,4 +939,589 @@
 
     env.write_reg("ULN_REG_HARQ_INV_CLEAR", pid);
     harq_table('{}, "after the clear");
+  endtask
+
+  // the first usable case vector without HARQ, with reports, whose model result has this status
+  function uln_tb_vec vector_with_status(int status);
+    uln_tb_vec list [$];
+    uln_tb_vec found[$];
+    cases("lanes32.vec", list);
+    usable(list, "all", found);
+    foreach (found[i]) begin
+      if (found[i].expected["status"] == status && found[i].get("harq") == 0 &&
+          found[i].get("report") != 0 && found[i].expected["iter_total"] != 0)
+        return found[i];
+    end
+    $fatal(1, "FAIL: lanes32.vec has no usable decode job with status 0x%02h", status);
+    return null;
+  endfunction
+
+  // payload, reports and soft buffer of a job hold the model's values
+  function bit outputs_landed(uln_tb_job job);
+    int ncb = job.vec.n_cb();
+    foreach (job.vec.payload[i])
+      if (env.data_mem.read_byte(job.out_addr + i) != job.vec.payload[i]) return 0;
+    if (job.value("report") != 0) begin
+      foreach (job.vec.report[i])
+        if (env.data_mem.read_byte(job.report_addr + i) != job.vec.report[i]) return 0;
+    end
+    if (job.harq_regions.size() != 0) begin
+      for (int r = 0; r < job.vec.c; r++) begin
+        for (int i = 0; i < ncb; i++) begin
+          if (env.harq_mem.read_byte(job.harq_addr + longint'(r) * job.vec.soft_stride() + i) !=
+              job.vec.harq[r*ncb+i])
+            return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  function bit ports_quiet(int data_writes = 0);
+    return env.data_mem.open_reads() == 0 && env.data_mem.open_writes() == data_writes &&
+        env.harq_mem.open_reads() == 0 && env.harq_mem.open_writes() == 0;
+  endfunction
+
+  // the job's outputs are in memory and every burst has its response, with its record held back
+  task automatic wait_finished(uln_tb_job job, string what, int data_writes = 0);
+    longint unsigned start = env.cycle();
+    while (!(outputs_landed(job) && ports_quiet(data_writes)) && env.cycle() - start < 200_000)
+      env.wait_cycles(16);
+    env.check(outputs_landed(job), $sformatf("%s: %s did not write the model's outputs", what,
+                                             job.name()));
+    env.wait_cycles(2000);
+    env.check(ports_quiet(data_writes), $sformatf(
+              "%s: %0d data reads, %0d data writes and %0d HARQ writes open after %s finished",
+              what, env.data_mem.open_reads(), env.data_mem.open_writes(),
+              env.harq_mem.open_writes(), job.name()));
+  endtask
+
+  function void expect_aborted(uln_tb_job job);
+    job.expect_kind = EXPECT_STATUS;
+    job.exp_status = int'(hdr("ULN_ST_ABORTED"));
+    job.exp_harq_invalid = 0;
+  endfunction
+
+  // A job that has written all its outputs is still in its slot while its record waits, so an
+  // abort kills it. Its record then carries status aborted and none of the decode results, and a
+  // HARQ job enters its process although every soft-buffer write has its response.
+  task automatic test_spec_abort_finished();
+    uln_tb_vec pair[$];
+    uln_tb_vec passing = vector_with_status(int'(hdr("ULN_ST_OK")));
+    uln_tb_vec failing = vector_with_status(int'(hdr("ULN_ST_TB_CRC_FAIL")));
+    uln_tb_job job;
+    uln_tb_job waiting;
+    int outcome;
+    int full_prod;
+    int pid = 120;
+
+    harq_vectors("harq.vec", 10, pair);
+    if (!env.harq_en) $fatal(1, "FAIL: this test needs a build with the HARQ combiner");
+    env.reset();
+    env.start(passing, 8'h0F, 32, 4);
+
+    // completion ring disabled
+    env.write_reg("ULN_REG_CPL_CTRL", 0);
+    job = make_job(passing, 0, "aborted after its last write, completion ring disabled");
+    expect_aborted(job);
+    env.post(job);
+    wait_finished(job, "completion ring disabled");
+    env.abort(0, job.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_KILLED")), $sformatf(
+              "abort of a finished job whose ring is disabled: outcome %0d, killed expected",
+              outcome));
+    env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.wait_job(job, 100_000);
+
+    // completion ring full
+    env.hold_cons = 1;
+    full_prod = (env.cpl_cons + env.cpl_size - 1) % env.cpl_size;
+    for (int i = 0; i < env.cpl_size - 1; i++)
+      env.post(make_job(passing, 1, "filling the completion ring"));
+    env.wait_reg("ULN_REG_CPL_PROD", 'hFFFF, full_prod, 200_000, "completion ring filled");
+    env.service();
+    job = make_job(failing, 2, "aborted after its last write, completion ring full");
+    expect_aborted(job);
+    env.post(job);
+    wait_finished(job, "completion ring full");
+    env.expect_reg("ULN_REG_CPL_PROD", full_prod);
+    env.abort(2, job.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_KILLED")), $sformatf(
+              "abort of a finished job facing a full completion ring: outcome %0d, killed expected",
+              outcome));
+    env.hold_cons = 0;
+    env.write_reg("ULN_REG_CPL_CONS", env.cpl_cons);
+    env.wait_job(job, 100_000);
+
+    // HARQ first transmission with every soft-buffer write answered, a combining job waiting
+    env.write_reg("ULN_REG_CPL_CTRL", 0);
+    job = harq_job(pair[0], 3, pid, "first transmission aborted after its last HARQ write");
+    harq_expect_kill(job, int'(hdr("ULN_ST_ABORTED")));
+    waiting = harq_job(pair[1], 1, pid, "combining job behind the aborted first transmission");
+    harq_expect_invalid(waiting);
+    env.post(job);
+    wait_finished(job, "HARQ first transmission");
+    env.post(waiting);
+    wait_consumed(8'h02, int'(env.ring_seq[1]), 50_000, "combining job copied into a slot");
+    env.wait_cycles(1000);
+    env.abort(3, job.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_KILLED")), $sformatf(
+              "abort of a finished HARQ job: outcome %0d, killed expected", outcome));
+    env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.drain(200_000, "HARQ job aborted after its writes");
+    harq_table('{pid}, "after the HARQ job aborted after its writes");
+    env.write_reg("ULN_REG_HARQ_INV_CLEAR", pid);
+    harq_table('{}, "after the clear");
+  endtask
+
+  function int record_addresses();
+    int count = 0;
+    foreach (env.data_mem.requests[i])
+      if (env.data_mem.requests[i].write && env.data_mem.requests[i].id == 7) count++;
+    return count;
+  endfunction
+
+  // CPL_PROD, IRQ_PENDING and the interrupt move with the record's write response, and STATUS.IDLE
+  // stays clear while it is open. An abort after the record was issued is refused. Records behind
+  // an open one may be issued, but never into a slot software has not consumed, and after an error
+  // response none of them is published.
+  task automatic test_spec_record_hold();
+    uln_tb_vec vec = small_vector();
+    uln_tb_hold hold;
+    uln_tb_job first;
+    uln_tb_job second;
+    uln_tb_job queued[$];
+    longint unsigned start;
+    longint unsigned early_irq = 0;
+    int outcome;
+    int addresses;
+    int issued;
+
+    env.reset();
+    env.start(vec, 8'h03);
+    env.write_reg("ULN_REG_IRQ_ENABLE", hdr("ULN_IRQ_COMPLETION"));
+    hold = env.data_mem.add_hold(1, 7, env.cpl_base, env.cpl_base + 32 * env.cpl_size, 2'b00);
+    fork
+      forever begin
+        @(posedge env.axil.vif.clk);
+        if (env.axil.vif.irq && hold.answered == 0 && early_irq == 0) early_irq = env.cycle();
+      end
+    join_none
+
+    first = make_job(vec, 0, "record response held");
+    env.post(first);
+    start = env.cycle();
+    while (!hold.waiting && env.cycle() - start < 200_000) env.wait_cycles(4);
+    env.check(hold.waiting, "the first record never reached the memory");
+
+    // a second job finishes while the first record waits for its response
+    second = make_job(small_vector(1), 1, "finished behind a record without response");
+    env.post(second);
+    start = env.cycle();
+    while (!(outputs_landed(second) && env.data_mem.open_reads() == 0) &&
+           env.cycle() - start < 200_000)
+      env.wait_cycles(16);
+    env.check(outputs_landed(second), "the second job did not write the model's outputs");
+    env.wait_cycles(2000);
+    env.expect_reg("ULN_REG_CPL_PROD", 0);
+    env.expect_reg("ULN_REG_IRQ_PENDING", 0);
+    env.expect_reg("ULN_REG_IRQ_STATUS", 0, hdr("ULN_IRQ_COMPLETION"));
+    env.expect_reg("ULN_REG_STATUS", 0, hdr("ULN_STATUS_IDLE"));
+    env.abort(0, first.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_REFUSED")), $sformatf(
+              "abort after the record was issued: outcome %0d, refused expected", outcome));
+
+    // quiesce cannot reach IDLE while the response is open
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
+    env.wait_cycles(1000);
+    env.expect_reg("ULN_REG_STATUS", 0, hdr("ULN_STATUS_IDLE"));
+    env.data_mem.release_hold(hold, 2);
+    env.wait_job(first, 50_000);
+    env.wait_job(second, 50_000);
+    env.wait_reg("ULN_REG_STATUS", hdr("ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"), hdr(
+                 "ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"), 50_000,
+                 "quiesce after the record's response");
+    env.expect_reg("ULN_REG_CPL_PROD", 2);
+    env.expect_reg("ULN_REG_IRQ_PENDING", 2);
+    env.check(env.axil.vif.irq == 1, "irq low after two records with COAL_COUNT 1");
+    env.check(early_irq == 0, $sformatf("irq at cycle %0d, before the record's response at %0d",
+                                        early_irq, hold.answered));
+    disable fork;
+
+    // a ring of four with CPL_CONS held and the first record failing
+    env.reset();
+    env.start(vec, 8'h03, 32, 4);
+    env.hold_cons = 1;
+    hold = env.data_mem.add_hold(1, 7, env.cpl_base, env.cpl_base + 32 * env.cpl_size, 2'b10);
+    addresses = record_addresses();
+    for (int i = 0; i < 6; i++) begin
+      queued.push_back(make_job(vec, i % 2, "records behind a failing one"));
+      env.post(queued[$]);
+    end
+    start = env.cycle();
+    while (!hold.waiting && env.cycle() - start < 200_000) env.wait_cycles(4);
+    env.check(hold.waiting, "the failing record never reached the memory");
+    env.wait_cycles(20_000);
+    issued = record_addresses() - addresses;
+    $display("record hold: %0d records issued into a ring of 4 with the first one held", issued);
+    env.check(issued <= env.cpl_size - 1, $sformatf(
+              "%0d records issued into a ring of %0d with CPL_CONS at 0", issued, env.cpl_size));
+    env.expect_reg("ULN_REG_CPL_PROD", 0);
+    env.data_mem.release_hold(hold, 2);
+    env.wait_reg("ULN_REG_GLOBAL_ERROR", hdr("ULN_GERR_CPL_WRITE"), hdr("ULN_GERR_CPL_WRITE"),
+                 50_000, "completion write error");
+    env.wait_cycles(20_000);
+    env.expect_reg("ULN_REG_CPL_PROD", 0);
+    env.expect_reg("ULN_REG_IRQ_PENDING", 0);
+    env.check(record_addresses() - addresses == issued, $sformatf(
+              "%0d record addresses after the completion write error",
+              record_addresses() - addresses - issued));
+    env.reset();
+  endtask
+
+  task automatic wait_hold(uln_tb_hold hold, string what);
+    longint unsigned start = env.cycle();
+    while (!hold.waiting && env.cycle() - start < 50_000) env.wait_cycles(2);
+    env.check(hold.waiting, $sformatf("%s: the descriptor read never reached the memory", what));
+  endtask
+
+  // A descriptor read open when QUIESCE is set brings its job into a slot, which runs to
+  // completion before QUIESCED. A read dropped by a ring disable frees its slot, but STATUS.IDLE
+  // waits for its data.
+  task automatic test_spec_quiesce_fetch();
+    uln_tb_vec vec = small_vector();
+    uln_tb_hold hold;
+    uln_tb_job fetched;
+    uln_tb_job unfetched;
+    uln_tb_job dropped;
+    uln_tb_job fresh;
+    bit [31:0] value;
+    int outcome;
+
+    env.reset();
+    env.start(vec, 8'h07);
+
+    // fetch open at the quiesce
+    hold = env.data_mem.add_hold(0, 0, env.ring_base[0],
+                                 env.ring_base[0] + 64 * env.ring_size[0], 2'b00);
+    fetched = make_job(vec, 0, "descriptor read open when QUIESCE was set");
+    env.post(fetched);
+    wait_hold(hold, "fetch open at the quiesce");
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
+    unfetched = make_job(vec, 1, "posted under QUIESCE");
+    env.post(unfetched);
+    env.wait_cycles(2000);
+    env.read_reg("ULN_REG_STATUS", value);
+    env.check((value & (hdr("ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"))) == 0, $sformatf(
+              "STATUS 0x%08h under QUIESCE with a descriptor read open", value));
+    env.data_mem.release_hold(hold, 2);
+    env.wait_job(fetched, 100_000);
+    env.wait_reg("ULN_REG_STATUS", hdr("ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"), hdr(
+                 "ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"), 100_000,
+                 "quiesce after the open fetch");
+    env.expect_ring(0, "ULN_RING_CONS", 1);
+    env.expect_ring(0, "ULN_RING_SEQ", 1);
+    env.wait_cycles(3000);
+    env.service();
+    env.check(!unfetched.done && env.ring_region[1].reads == 0,
+              "a job posted under QUIESCE was fetched");
+    env.expect_ring(1, "ULN_RING_CONS", 0);
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE"));
+    env.drain(200_000, "resumed after the open fetch");
+
+    // fetch dropped under quiesce
+    hold = env.data_mem.add_hold(0, 0, env.ring_base[2],
+                                 env.ring_base[2] + 64 * env.ring_size[2], 2'b00);
+    dropped = make_job(vec, 2, "fetch dropped by a ring disable under QUIESCE");
+    dropped.no_data = 1;
+    env.post(dropped);
+    wait_hold(hold, "fetch dropped under quiesce");
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
+    env.write_ring(2, "ULN_RING_CTRL", 0);
+    env.wait_cycles(2000);
+    env.expect_reg("ULN_REG_STATUS", 0, hdr("ULN_STATUS_IDLE"));
+    env.data_mem.release_hold(hold, 2);
+    env.wait_reg("ULN_REG_STATUS", hdr("ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"), hdr(
+                 "ULN_STATUS_IDLE") | hdr("ULN_STATUS_QUIESCED"), 50_000,
+                 "quiesce after the dropped fetch");
+    env.wait_cycles(2000);
+    env.service();
+    env.check(!dropped.done, "a job whose fetch was dropped completed");
+    env.abort(2, dropped.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_REFUSED")), $sformatf(
+              "abort of a dropped fetch on a disabled ring: outcome %0d, refused expected",
+              outcome));
+    env.drop_job(dropped);
+    env.expect_ring(2, "ULN_RING_CONS", 0);
+
+    // the ring starts again from sequence number 0
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE"));
+    env.write_ring(2, "ULN_RING_PROD", 0);
+    env.write_ring(2, "ULN_RING_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.restart_ring(2);
+    fresh = make_job(vec, 2, "after the dropped fetch");
+    env.post(fresh);
+    env.drain(200_000, "after the dropped fetch");
+    env.check(fresh.seq == 0 && fresh.ring_index == 0, $sformatf(
+              "%s: sequence number %0d at index %0d, 0 and 0 expected", fresh.name(), fresh.seq,
+              fresh.ring_index));
+    wait_idle("after the quiesce cases");
+  endtask
+
+  // rst_n low for some cycles, then a read and a write presented in the first cycle with rst_n
+  // high, both of which must be taken in that cycle
+  task automatic reset_with_access(int unsigned cycles, string read_name,
+                                   output bit [31:0] read_value, input string write_name,
+                                   input bit [31:0] write_value, input string what);
+    virtual uln_tb_axil_if vif = env.axil.vif;
+    bit ar_taken;
+    bit aw_taken;
+    bit w_taken;
+
+    env.axil.lock();
+    env.axil.idle_bus();
+    vif.rst_n <= 1'b0;
+    repeat (cycles) @(posedge vif.clk);
+    env.forget_jobs();
+    env.check(!vif.bvalid && !vif.rvalid && !vif.awready && !vif.wready && !vif.arready &&
+              !vif.irq, $sformatf("%s: AXI-Lite ready, response or irq high in reset", what));
+
+    vif.rst_n   <= 1'b1;
+    vif.arvalid <= 1'b1;
+    vif.araddr  <= 16'(hdr(read_name));
+    vif.awvalid <= 1'b1;
+    vif.awaddr  <= 16'(hdr(write_name));
+    vif.wvalid  <= 1'b1;
+    vif.wdata   <= write_value;
+    vif.wstrb   <= 4'hF;
+    @(posedge vif.clk);
+    ar_taken = vif.arready;
+    aw_taken = vif.awready;
+    w_taken  = vif.wready;
+    env.check(ar_taken && aw_taken && w_taken, $sformatf(
+              "%s: first cycle after reset, arready %0d awready %0d wready %0d", what, ar_taken,
+              aw_taken, w_taken));
+
+    fork
+      begin
+        while (!ar_taken) begin
+          @(posedge vif.clk);
+          ar_taken = vif.arready;
+        end
+        vif.arvalid <= 1'b0;
+        vif.rready  <= 1'b1;
+        do @(posedge vif.clk); while (!vif.rvalid);
+        vif.rready <= 1'b0;
+        read_value = vif.rdata;
+      end
+      begin
+        while (!(aw_taken && w_taken)) begin
+          if (aw_taken) vif.awvalid <= 1'b0;
+          if (w_taken) vif.wvalid <= 1'b0;
+          @(posedge vif.clk);
+          aw_taken |= vif.awvalid && vif.awready;
+          w_taken |= vif.wvalid && vif.wready;
+        end
+        vif.awvalid <= 1'b0;
+        vif.wvalid  <= 1'b0;
+        vif.bready  <= 1'b1;
+        do @(posedge vif.clk); while (!vif.bvalid);
+        vif.bready <= 1'b0;
+        env.check(vif.bresp == 2'b00, $sformatf("%s: write response %0d after reset", what,
+                                                vif.bresp));
+      end
+    join
+    env.axil.accesses += 2;
+    env.axil.busy = 0;
+  endtask
+
+  // No job state survives a reset. The reset comes with an entry in the invalid-process table,
+  // a HARQ job holding its process with a write open and a second one waiting for it, two pending
+  // aborts, a fetch error and an unacknowledged record under a long coalescing timer. Afterwards
+  // the same sequence numbers, processes and ring must behave as after power-on.
+  task automatic test_spec_reset_state();
+    uln_tb_vec pair[$];
+    uln_tb_vec vec = small_vector();
+    uln_tb_job job;
+    uln_tb_job holder;
+    uln_tb_job waiting;
+    uln_tb_job after[$];
+    bit [31:0] value;
+    longint unsigned start;
+    int outcome;
+    int entries = 0;
+    int bursts;
+    int killed_pid = 110;
+    int held_pid = 111;
+    int fetch_ring = 5;
+    int pending_ring = 3;
+
+    harq_vectors("harq.vec", 10, pair);
+    harq_start(pair[0]);
+
+    // an entry in the invalid-process table
+    harq_read_kill(pair[0], killed_pid, "killed before the reset", job);
+    env.wait_job(job, 200_000);
+    harq_table('{killed_pid}, "before the reset");
+
+    // a ring stopped by a fetch error
+    void'(env.data_mem.add_error(0, 0, env.ring_base[fetch_ring], env.ring_base[fetch_ring] + 64,
+                                 0, 1, 2'b10));
+    env.post(make_job(vec, fetch_ring, "behind a fetch error at the reset"));
+    env.wait_reg("ULN_REG_GLOBAL_ERROR", 32'(1) << (hdr("ULN_GERR_QUEUE_SHIFT") + fetch_ring),
+                 32'(1) << (hdr("ULN_GERR_QUEUE_SHIFT") + fetch_ring), 50_000, "fetch error");
+
+    // an unacknowledged record with the timer running
+    env.write_reg("ULN_REG_COAL_COUNT", 0);
+    env.write_reg("ULN_REG_COAL_TIMER", 1_000_000);
+    env.write_reg("ULN_REG_IRQ_STATUS", hdr("ULN_IRQ_COMPLETION"));
+    job = make_job(vec, 4, "record left unacknowledged at the reset");
+    env.post(job);
+    env.wait_job(job, 100_000);
+    env.expect_reg("ULN_REG_IRQ_PENDING", 1);
+    env.expect_reg("ULN_REG_IRQ_STATUS", 0, hdr("ULN_IRQ_COMPLETION"));
+
+    // a holder with its HARQ writes open and a job waiting for its process
+    env.harq_mem.write_latency_min = 3000;
+    env.harq_mem.write_latency_max = 3500;
+    holder = harq_job(pair[0], 1, held_pid, "holding its process at the reset");
+    waiting = harq_job(pair[1], 2, held_pid, "waiting for its process at the reset");
+    env.post(holder);
+    start = env.cycle();
+    while (harq_first_burst(holder, 1, holder.post_cycle) == 0 && env.cycle() - start < 200_000)
+      env.wait_cycles(4);
+    env.check(harq_first_burst(holder, 1, holder.post_cycle) != 0,
+              "no HARQ write of the holder seen before the reset");
+    env.post(waiting);
+    wait_consumed(8'h04, 1, 50_000, "waiting job copied into a slot");
+
+    // pending aborts under QUIESCE, which does not wait for the jobs in slots
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
+    for (int i = 0; i < 2; i++) begin
+      job = make_job(vec, pending_ring, "aborted while pending before the reset");
+      env.post(job);
+      env.abort(pending_ring, job.seq, outcome);
+      env.check(outcome == int'(hdr("ULN_ABORT_PENDING")), $sformatf(
+                "abort before the reset: outcome %0d, pending expected", outcome));
+    end
+    for (int i = 0; i < int'(hdr("ULN_PENDING_ABORTS")); i++) begin
+      env.axil.read(16'(uln_tb_pending_abort_reg(i)), value);
+      if (value & PENDING_VALID) entries++;
+    end
+    env.check(entries == 2, $sformatf("%0d pending-abort entries before the reset, 2 expected",
+                                      entries));
+    env.check(!holder.done && !waiting.done && env.harq_mem.open_writes() != 0, $sformatf(
+              "the HARQ jobs were not in flight at the reset (%0d HARQ writes open)",
+              env.harq_mem.open_writes()));
+    $display("[%0d] reset state: reset with %0d HARQ writes and %0d data bursts open", env.cycle(),
+             env.harq_mem.open_writes(), env.data_mem.open_reads() + env.data_mem.open_writes());
+
+    reset_with_access(3, "ULN_REG_HARQ_INV_STATUS", value, "ULN_REG_IRQ_ENABLE",
+                      hdr("ULN_IRQ_COMPLETION"), "reset with job state");
+    env.check(value == 0, $sformatf(
+              "HARQ_INV_STATUS read in the first cycle after reset returned 0x%08h", value));
+    env.harq_mem.set_quiet();
+    env.check(ports_quiet(), "memory model ports kept bursts through reset");
+    env.check_reset_values("after a reset with job state", 1);
+    env.expect_reg("ULN_REG_IRQ_ENABLE", hdr("ULN_IRQ_COMPLETION"));
+    bursts = env.data_mem.bursts.size() + env.harq_mem.bursts.size();
+
+    // the coalescing timer starts with no record outstanding
+    env.write_reg("ULN_REG_COAL_COUNT", 0);
+    env.write_reg("ULN_REG_COAL_TIMER", 400);
+    env.wait_cycles(3000);
+    env.expect_reg("ULN_REG_IRQ_STATUS", 0);
+    env.expect_reg("ULN_REG_IRQ_PENDING", 0);
+    env.check(env.axil.vif.irq == 0, "irq after reset with no completion since");
+    env.check(env.data_mem.bursts.size() + env.harq_mem.bursts.size() == bursts,
+              "bursts after reset before the block was enabled");
+
+    // the same sequence numbers, processes and ring as before the reset
+    env.start(pair[0], 8'hFF);
+    for (int i = 0; i < 2; i++) begin
+      after.push_back(make_job(vec, pending_ring, "sequence number aborted before the reset"));
+      env.post(after[$]);
+    end
+    env.harq_mem.write_bytes(env.harq_base + longint'(killed_pid) * env.harq_stride, pair[0].harq);
+    env.harq_mem.write_bytes(env.harq_base + longint'(held_pid) * env.harq_stride, pair[0].harq);
+    after.push_back(harq_job(pair[1], 0, killed_pid,
+                             "combining on a process invalid before the reset"));
+    env.post(after[$]);
+    after.push_back(harq_job(pair[1], 2, held_pid, "combining on a process held at the reset"));
+    env.post(after[$]);
+    after.push_back(make_job(vec, fetch_ring, "ring stopped by a fetch error before the reset"));
+    env.post(after[$]);
+    env.drain(200_000, "after the reset with job state");
+    foreach (after[i]) env.check(after[i].done, $sformatf("%s not completed", after[i].name()));
+    env.check(after[0].seq == 0 && after[1].seq == 1, $sformatf(
+              "sequence numbers %0d and %0d after the reset, 0 and 1 expected", after[0].seq,
+              after[1].seq));
+    harq_table('{}, "after the jobs following the reset");
+    env.expect_reg("ULN_REG_GLOBAL_ERROR", 0);
+  endtask
+
+  // Only an ENABLE edge from 0 to 1 restarts a ring. Writing ENABLE again to an enabled ring, to
+  // CONTROL or to the completion ring, or PROD with its own value, moves no index, sequence number
+  // or pending abort.
+  task automatic test_spec_enable_rewrite();
+    uln_tb_vec vec = small_vector();
+    uln_tb_job job;
+    uln_tb_job held;
+    bit [31:0] value;
+    int outcome;
+    int reads;
+    int entries = 0;
+
+    env.reset();
+    env.start(vec, 8'h03);
+    for (int i = 0; i < 3; i++) env.post(make_job(vec, 0, "before the rewrites"));
+    env.drain(200_000, "before the rewrites");
+    reads = env.ring_region[0].reads;
+
+    env.write_ring(0, "ULN_RING_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE"));
+    env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.write_ring(0, "ULN_RING_PROD", env.ring_prod[0]);
+    set_enable(0);
+    set_enable(1);
+    env.wait_cycles(3000);
+    env.service();
+    env.expect_ring(0, "ULN_RING_CONS", 3);
+    env.expect_ring(0, "ULN_RING_SEQ", 3);
+    env.expect_ring(0, "ULN_RING_PROD", 3);
+    env.expect_reg("ULN_REG_CPL_PROD", 3);
+    env.check(env.ring_region[0].reads == reads, $sformatf(
+              "%0d descriptor reads of ring 0 after the rewrites, none posted",
+              env.ring_region[0].reads - reads));
+
+    job = make_job(vec, 0, "first job after the rewrites");
+    env.post(job);
+    env.drain(200_000, "after the rewrites");
+    env.check(job.seq == 3 && job.ring_index == 3, $sformatf(
+              "%s: sequence number %0d at index %0d, 3 and 3 expected", job.name(), job.seq,
+              job.ring_index));
+
+    // a pending abort survives rewrites of its ring and of CONTROL
+    quiesce(1, "before the pending abort");
+    held = make_job(vec, 1, "aborted while pending, its ring written again");
+    expect_aborted(held);
+    held.no_data = 1;
+    env.post(held);
+    env.abort(1, held.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_PENDING")), $sformatf(
+              "abort of an unfetched job: outcome %0d, pending expected", outcome));
+    env.write_ring(1, "ULN_RING_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
+    for (int i = 0; i < int'(hdr("ULN_PENDING_ABORTS")); i++) begin
+      env.axil.read(16'(uln_tb_pending_abort_reg(i)), value);
+      if ((value & PENDING_VALID) != 0 && (value & 7) == 1 &&
+          int'(value >> hdr("ULN_PENDING_SEQ_SHIFT")) == held.seq)
+        entries++;
+    end
+    env.check(entries == 1, $sformatf(
+              "%0d pending-abort entries for the job after its ring was written again, 1 expected",
+              entries));
+    quiesce(0, "");
+    env.drain(200_000, "pending abort after the rewrites");
+    env.check(held.done && held.in_region.reads == 0, "the pending-aborted job read its input");
   endtask
