@@ -13,3 +13,19 @@ TESTS += $(addprefix tb_,$(TB_SPEC_TESTS))
 $(addprefix run-tb_,$(TB_SPEC_TESTS)): run-tb_%: $(TB_SMALL) model-cases harq-cases
 	$(call tb_run,tb_$*,$(TB_SMALL),+test=$*)
 
+# the build rules run on the bare build and on one without the retry and with three job slots
+TB_NORETRY_SMALL := $(BUILD)/tb_noretry_lanes32/Vuln_tb_top
+
+$(TB_NORETRY_SMALL): TB_PARAMS := -GJOB_SLOTS=3 -GENCODER_EN=1 -GHARQ_EN=1 -GRETRY_EN=0
+$(TB_NORETRY_SMALL): $(TB_DEPS)
+	$(call tb_build,32,$(TB_SMALL_JOBS),$(TB_SMALL_UNITS))
+
+TESTS += tb_spec_build_bare tb_spec_build_noretry
+
+.PHONY: run-tb_spec_build_bare run-tb_spec_build_noretry
+
+run-tb_spec_build_bare: $(TB_BARE_SMALL) model-cases harq-cases
+	$(call tb_run,tb_spec_build_bare,$(TB_BARE_SMALL),+test=spec_build)
+
+run-tb_spec_build_noretry: $(TB_NORETRY_SMALL) model-cases harq-cases
+	$(call tb_run,tb_spec_build_noretry,$(TB_NORETRY_SMALL),+test=spec_build)

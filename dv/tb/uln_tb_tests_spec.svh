@@ -20,6 +20,7 @@
       "spec_record_hold": test_spec_record_hold();
       "spec_quiesce_fetch": test_spec_quiesce_fetch();
       "spec_reset_state": test_spec_reset_state();
+      "spec_build": test_spec_build();
       "spec_enable_rewrite": test_spec_enable_rewrite();
       default: found = 1'b0;
     endcase
@@ -1457,6 +1458,112 @@
               "sequence numbers %0d and %0d after the reset, 0 and 1 expected", after[0].seq,
               after[1].seq));
     harq_table('{}, "after the jobs following the reset");
+    env.expect_reg("ULN_REG_GLOBAL_ERROR", 0);
+  endtask
+
+  // CAPABILITY built from the field positions of the register table
+  function bit [31:0] capability_fields();
+    return 32'(env.lanes) | 32'(env.encoder_en) << 12 | 32'(env.harq_en) << 13 |
+        32'(env.retry_en) << 14 | 32'(env.slots) << 16 | 32'(env.cores) << 20;
+  endfunction
+
+  function void expect_unsupported(uln_tb_job job);
+    job.expect_kind = EXPECT_STATUS;
+    job.exp_status = int'(hdr("ULN_ST_UNSUPPORTED"));
+    job.exp_harq_invalid = 0;
+    job.no_data = 1;
+  endfunction
+
+  // A build that leaves a feature out says so in CAPABILITY and refuses every descriptor that asks
+  // for the feature as unsupported, after the OPCODE check and before the field checks. Fetch stops
+  // at JOB_SLOTS, and the case vectors the build can decode match the model.
+  task automatic test_spec_build();
+    uln_tb_vec vec = small_vector();
+    uln_tb_vec list[$];
+    uln_tb_vec pair[$];
+    uln_tb_job job;
+    bit [31:0] value;
+    int desc = int'(hdr("ULN_ST_DESC_ERROR"));
+    int unsupported = int'(hdr("ULN_ST_UNSUPPORTED"));
+    int pid = 130;
+
+    if (env.encoder_en && env.harq_en && env.retry_en)
+      $fatal(1, "FAIL: spec_build needs a build that leaves a feature out");
+    env.reset();
+    env.read_reg("ULN_REG_CAPABILITY", value);
+    $display("CAPABILITY 0x%08h, 0x%08h expected", value, capability_fields());
+    env.check(value == capability_fields(), $sformatf(
+              "CAPABILITY 0x%08h, 0x%08h expected from the build parameters", value,
+              capability_fields()));
+    env.check_reset_values("in this build");
+    env.start(vec, 8'hFF);
+
+    // fetch stops at JOB_SLOTS
+    env.write_reg("ULN_REG_CPL_CTRL", 0);
+    for (int i = 0; i < env.slots + 2; i++)
+      env.post(make_job(vec, i % 2, "slot limit of this build"));
+    expect_slots_full(8'h03, "slot limit of this build");
+    env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.drain(400_000, "slot limit of this build");
+
+    // unsupported comes after the OPCODE check and before the field checks
+    if (!env.encoder_en) begin
+      bad_descriptor(vec, "encode", "op", 2, "", 0, unsupported);
+      bad_descriptor(vec, "encode, QM 3", "op", 2, "qm", 3, unsupported);
+      bad_descriptor(vec, "encode, TBS 0", "op", 2, "tbs", 0, unsupported);
+      bad_descriptor(vec, "encode, MAX_ITER 0", "op", 2, "max_iter", 0, unsupported);
+    end
+    if (!env.harq_en) begin
+      bad_descriptor(vec, "HARQ first transmission", "harq", 1, "harq_first", 1, unsupported);
+      bad_descriptor(vec, "HARQ combining, QM 3", "harq", 1, "qm", 3, unsupported);
+      bad_descriptor(vec, "HARQ combining, TBS 28", "harq", 1, "tbs", 28, unsupported);
+      bad_descriptor(vec, "HARQ, OPCODE 0", "harq", 1, "op", 0, desc);
+    end
+    if (!env.retry_en) begin
+      bad_descriptor(vec, "RETRY", "retry", 1, "", 0, unsupported);
+      bad_descriptor(vec, "RETRY, QM 3", "retry", 1, "qm", 3, unsupported);
+      bad_descriptor(vec, "RETRY, TBS 28", "retry", 1, "tbs", 28, unsupported);
+      bad_descriptor(vec, "RETRY, MAX_ITER 0", "retry", 1, "max_iter", 0, unsupported);
+      if (env.lanes < 384)
+        bad_descriptor(vec, "RETRY, Zc above LANES", "retry", 1, "tbs", 8424, unsupported);
+      bad_descriptor(vec, "RETRY, OPCODE 0", "retry", 1, "op", 0, desc);
+      bad_descriptor(vec, "RETRY, OPCODE 3", "retry", 1, "op", 3, desc);
+    end
+    env.drain(400_000, "descriptors asking for a missing feature");
+
+    // the invalid-process check comes before the unsupported check
+    if (env.harq_en && !env.retry_en) begin
+      harq_vectors("harq.vec", 10, pair);
+      harq_read_kill(pair[0], pid, "entering its process", job);
+      env.wait_job(job, 200_000);
+      job = harq_job(pair[1], 1, pid, "combining with RETRY on an invalid process");
+      job.overrides["retry"] = 1;
+      harq_expect_invalid(job);
+      env.post(job);
+      job = harq_job(pair[0], 2, pid, "first transmission with RETRY on an invalid process");
+      job.overrides["retry"] = 1;
+      expect_unsupported(job);
+      env.post(job);
+      job = harq_job(pair[1], 3, pid + 1, "combining with RETRY on a valid process");
+      job.overrides["retry"] = 1;
+      expect_unsupported(job);
+      env.post(job);
+      env.drain(200_000, "HARQ jobs with RETRY");
+      harq_table('{pid}, "after HARQ jobs with RETRY");
+      env.write_reg("ULN_REG_HARQ_INV_CLEAR", pid);
+    end
+
+    // every case vector, those asking for a missing feature refused
+    cases("lanes32.vec", list);
+    foreach (list[i]) begin
+      env.post(make_job(list[i], int'(list[i].get("queue")), "case vector in this build"));
+      if (i % 4 == 3) env.service();
+    end
+    if (!env.encoder_en) begin
+      cases("encode.vec", list);
+      foreach (list[i]) env.post(make_job(list[i], i % NUM_QUEUES, "encode in this build"));
+    end
+    env.drain(1_000_000, "case vectors in this build");
     env.expect_reg("ULN_REG_GLOBAL_ERROR", 0);
   endtask
 
