@@ -222,12 +222,14 @@ the data master too.
 Builds and running
 ------------------
 
-Three Verilator models are built once each and run every test with
+Four Verilator models are built once each and run every test with
 plusargs. ``build/tb_full_lanes32`` and ``build/tb_full_lanes384`` are the
 shipped default build (``JOB_SLOTS`` 8, ``ENCODER_EN``, ``HARQ_EN`` and
 ``RETRY_EN`` set) at ``LANES`` 32 and 384. ``build/tb_bare_lanes32`` leaves
-the encoder and the HARQ combiner out and runs ``tb_harq_none`` and
-``tb_encode_none``. CAPABILITY must report ``TB_CORES`` decoder cores, 2 in
+the encoder and the HARQ combiner out and runs ``tb_harq_none``,
+``tb_encode_none`` and ``tb_spec_build_bare``. ``build/tb_noretry_lanes32``
+leaves the retry out, has ``JOB_SLOTS`` 3 and runs ``tb_spec_build_noretry``.
+CAPABILITY must report ``TB_CORES`` decoder cores, 2 in
 every build. A test is run with ``make run-tb_<name>`` and passes only when
 the simulator exits with 0 and prints ``PASS``. Its log is
 ``build/tb_<name>/sim.log``. Every run uses ``+verilator+seed+7``.
@@ -319,7 +321,7 @@ Tests
 -----
 
 The build column gives the lane count of the default build, or names the
-bare build.
+bare build or the build without retry.
 
 .. list-table::
    :header-rows: 1
@@ -784,6 +786,41 @@ bare build.
      - Process 40 enters the table through a read-error kill. Combining jobs on it with OPCODE 0 and 3, and a first transmission with OPCODE 3, complete with descriptor error, BLOCKS 0 and HARQ_INVALID clear, while combining jobs with a valid OPCODE complete HARQ invalid with BLOCKS 0. HARQ jobs with MAX_ITER 0, QM 3 or TBS 28, on process 40 and on process 41, complete with descriptor error and HARQ_INVALID clear, the table holds only 40 afterwards, and a later combining job on 40 still completes HARQ invalid.
      -
      - OPCODE check before the invalid-process check, descriptor errors of HARQ jobs
+   * - ``tb_spec_abort_finished``
+     - 32
+     - A decode job has written its payload and reports and every response has returned while its record waits, first with CPL_CTRL.ENABLE clear and then with the completion ring full. Each abort must answer killed, and each record must carry status aborted, BLOCKS 0 or C, and BLOCKS_FAILED, TB_CRC_OK, ITER_MAX and ITER_TOTAL zero, although the model's results are non-zero. A first transmission on process 120 aborted after its last soft-buffer response must complete with HARQ_INVALID set and enter the process, and a combining job waiting for the process completes HARQ invalid.
+     -
+     - abort of a finished job whose record waits
+   * - ``tb_spec_record_hold``
+     - 32
+     - The write response of the first completion record is held while a second job finishes. CPL_PROD, IRQ_PENDING and IRQ_STATUS.COMPLETION stay 0, ``irq`` stays low and STATUS.IDLE clear, also under QUIESCE, and an abort of the first job is refused. Both records count once the response returns. With a completion ring of four, CPL_CONS held and the first record answered with SLVERR, at most three records may be issued, and after the error CPL_PROD and IRQ_PENDING stay 0 and no record address follows for 20,000 cycles.
+     -
+     - a completion record and CPL_PROD and the interrupt, records behind an open one
+   * - ``tb_spec_quiesce_fetch``
+     - 32
+     - QUIESCE is set while a descriptor read is held at the memory. STATUS shows neither IDLE nor QUIESCED until the read returns, the job then completes once against the model, and a job posted under QUIESCE is not fetched. A held descriptor read whose ring is disabled under QUIESCE keeps STATUS.IDLE clear until its data returns, the dropped job never completes and an abort of it is refused, CONS stays 0, and the ring restarts at sequence number 0.
+     -
+     - quiesce with a descriptor fetch in flight
+   * - ``tb_spec_reset_state``
+     - 32
+     - Reset for 3 cycles with process 110 in the invalid-process table, a first transmission on process 111 with its HARQ writes open and a combining job waiting for it, two pending aborts on ring 3, a fetch error on ring 5 and an unacknowledged record under a COAL_TIMER of 1,000,000. A read of HARQ_INV_STATUS and a write of IRQ_ENABLE presented in the first cycle with ``rst_n`` high must both be taken in that cycle, the read returns 0, every register holds its reset value, and a COAL_TIMER of 400 raises no interrupt. Jobs with sequence numbers 0 and 1 on ring 3 then decode, combining jobs on processes 110 and 111 over soft buffers loaded by the testbench match the model, and ring 5 runs.
+     -
+     - no job state survives a reset, an access in the first cycle after it
+   * - ``tb_spec_enable_rewrite``
+     - 32
+     - After three jobs, ENABLE is written again to ring 0's CTRL, to CONTROL and to CPL_CTRL, PROD is written with its own value, and CONTROL.ENABLE is cleared and set. CONS, SEQ, PROD and CPL_PROD keep their values, no descriptor is read, and the next job takes index and sequence number 3. A pending abort stays in PENDING_ABORT through writes of its ring's CTRL and of CONTROL, and its job completes aborted without reading its input.
+     -
+     - ring restart only when ENABLE goes from 0 to 1
+   * - ``tb_spec_build_bare``
+     - bare 32
+     - CAPABILITY against the field positions of the register table, reset values, and fetch stopping at JOB_SLOTS with CPL_CTRL.ENABLE clear. Encode and HARQ descriptors complete unsupported also with QM 3, TBS 0 or 28 or MAX_ITER 0, and with a descriptor error when OPCODE is 0. Then every job of ``lanes32.vec`` and ``encode.vec``.
+     -
+     - build parameters in CAPABILITY, features left out
+   * - ``tb_spec_build_noretry``
+     - no retry 32
+     - The checks of ``tb_spec_build_bare`` for RETRY descriptors on the build without retry and with JOB_SLOTS 3, with Zc above ``LANES`` and OPCODE 3 as well. With process 130 in the invalid-process table, a combining job with RETRY on it completes HARQ invalid, a first transmission with RETRY on it and a combining job with RETRY on another process complete unsupported, and the table keeps 130. Then every job of ``lanes32.vec``.
+     -
+     - retry left out, JOB_SLOTS below 8
 
 Unit tests of the core and the combiner
 ---------------------------------------
