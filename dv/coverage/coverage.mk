@@ -17,11 +17,11 @@ $(COV_INSTRUMENT): $(COV_EXCLUDE)
 # units whose own line and branch figures must each reach the target
 COV_UNITS := fe,dma,seg,rr,harq,core,enc
 
-# top-level tests on the 32-lane default build and on the bare build
+# top-level tests on the 32-lane default build, the bare build and the build without retry
 COV_SMALL_TESTS = $(addprefix tb_,$(TB_SMALL_TESTS) $(TB_DIRECTED_SMALL)) tb_cases \
 	$(addprefix tb_corner_,$(TB_CORNERS)) \
 	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS) $(TB_RULES_TESTS) $(TB_COVER_TESTS) $(TB_SPEC_TESTS))
-COV_BARE_TESTS = tb_encode_none tb_harq_none
+COV_BARE_TESTS = tb_encode_none tb_harq_none tb_spec_build_bare tb_spec_build_noretry
 
 # every test of the 384-lane default build; its instrumented build is the slowest step of the target
 COV_LARGE_TESTS ?= tb_large tb_multiblock tb_kill_multiblock tb_throughput \
