@@ -514,6 +514,14 @@ A completion that finds the ring full (CPL_PROD + 1 equal to CPL_CONS
 modulo CPL_SIZE) or CPL_CTRL.ENABLE clear waits. Jobs may complete in any
 order; each record names its queue, ring index and sequence number.
 
+Records can be in flight together. A record is issued at the position after
+the last issued one while earlier records still wait for their responses,
+and the full check counts the issued records, so an unread record is never
+overwritten. CPL_PROD and IRQ_PENDING move over a record once it and every
+record before it have an OKAY response. After an error response on a record,
+the records issued behind it are written but never published, and their
+jobs are lost with the failed one until reset.
+
 .. list-table::
    :header-rows: 1
 
