@@ -1059,21 +1059,24 @@ elaboration when a master uses a higher ID.
      - a dispatch while a HARQ job waits for its process, the
        invalid-process table full with a completion held
    * -
+     - ``c_arb_weight_zero``, ``c_arb_strict_over_weighted``
+     - a grant to a weighted queue of weight 0 against other weighted
+       requests, a strict grant with weighted requests waiting
+   * -
+     - ``c_quiesce_busy``, ``c_write_without_byte0``
+     - QUIESCE with busy slots, a register write with the byte 0 strobe low
+   * - ``uln_fe_cover_abort``, ``uln_job_table``
      - ``c_abort_killed``, ``c_abort_pending``, ``c_abort_pending_again``,
        ``c_abort_refused_committed``, ``c_abort_refused_unposted``,
        ``c_abort_refused_table_full``
      - each abort outcome, an abort refused with all four pending entries
        in use
-   * -
-     - ``c_arb_weight_zero``, ``c_arb_strict_over_weighted``
-     - a grant to a weighted queue of weight 0 against other weighted
-       requests, a strict grant with weighted requests waiting
-   * -
-     - ``c_cpl_ring_full``, ``c_irq_count``, ``c_irq_count_before_timer``,
-       ``c_irq_timer``, ``c_quiesce_busy``, ``c_write_without_byte0``
-     - a full completion ring, interrupt by count alone, by count with a
-       timer set, by timer alone, QUIESCE with busy slots, a register write
-       with the byte 0 strobe low
+   * - ``uln_fe_cover_cpl``, ``uln_completion``
+     - ``c_cpl_ring_full``
+     - a full completion ring
+   * - ``uln_fe_cover_irq``, ``uln_irq_coalesce``
+     - ``c_irq_count``, ``c_irq_count_before_timer``, ``c_irq_timer``
+     - interrupt by count alone, by count with a timer set, by timer alone
    * - ``uln_seg_cover``, ``uln_seg_calc``
      - ``c_set0_bg1`` to ``c_set7_bg2``
      - a decode block of each lifting-size set on each base graph

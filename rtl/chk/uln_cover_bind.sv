@@ -8,18 +8,19 @@ bind uln_job_fe uln_fe_cover u_fe_cover (
     .dispatch_fire(dispatch.valid && dispatch.ready),
     .dispatch_job(dispatch.job),
     .kill(kill),
-    .slot_held(u_job_table.held),
-    .slot_dispatched(u_job_table.dispatched),
+    .reserve_valid(reserve_valid),
+    .reserve_slot(reserve_slot),
+    .release_valid(release_valid),
+    .release_slot(release_slot),
+    .copy_valid(copy_valid),
+    .copy_slot(copy_slot),
+    .take_valid(take_valid),
+    .take_slot(take_slot),
+    .free_valid(free_valid),
+    .free_slot(free_slot_done),
     .slot_harq(slot_harq),
-    .harq_allow(u_harq_lock.dispatch_allow),
-    .harq_full_event(u_harq_lock.full_event),
-    .abort_decide(u_job_table.abort_done),
-    .abort_kill(u_job_table.ab_kill),
-    .abort_refuse_slot(u_job_table.ab_refuse_slot),
-    .abort_posted(u_job_table.ab_posted),
-    .abort_duplicate(u_job_table.ab_duplicate),
-    .abort_free_entry(u_job_table.ab_free_entry),
-    .pending_valid(pending_valid),
+    .harq_allow(dispatch_allow),
+    .harq_full_event(harq_full_event),
     .arb_request(arb_request),
     .arb_strict(arb_strict),
     .arb_weight(arb_weight),
@@ -27,16 +28,38 @@ bind uln_job_fe uln_fe_cover u_fe_cover (
     .grant_queue(grant_queue),
     .ring_cons(ring_cons),
     .ring_size(ring_size),
-    .cpl_ring_full(u_completion.ring_full),
-    .cpl_enable(cpl_enable),
-    .cpl_prod(cpl_prod),
-    .cpl_cons(cpl_cons),
-    .irq_completion(u_irq_coalesce.completion),
-    .irq_count_hit(u_irq_coalesce.count_hit),
-    .irq_timer_hit(u_irq_coalesce.timer_hit),
-    .coal_timer(coal_timer),
     .ctrl_quiesce(ctrl_quiesce),
     .slot_busy(slot_busy)
+);
+
+bind uln_job_table uln_fe_cover_abort u_fe_cover_abort (
+    .clk(clk),
+    .rst_n(rst_n),
+    .abort_decide(abort_done),
+    .abort_kill(ab_kill),
+    .abort_refuse_slot(ab_refuse_slot),
+    .abort_posted(ab_posted),
+    .abort_duplicate(ab_duplicate),
+    .abort_free_entry(ab_free_entry),
+    .pending_valid(pending_valid)
+);
+
+bind uln_completion uln_fe_cover_cpl u_fe_cover_cpl (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ring_full(ring_full),
+    .cpl_enable(cpl_enable),
+    .cpl_prod(cpl_prod),
+    .cpl_cons(cpl_cons)
+);
+
+bind uln_irq_coalesce uln_fe_cover_irq u_fe_cover_irq (
+    .clk(clk),
+    .rst_n(rst_n),
+    .completion(completion),
+    .count_hit(count_hit),
+    .timer_hit(timer_hit),
+    .coal_timer(coal_timer)
 );
 
 bind uln_seg_calc uln_seg_cover u_seg_cover (

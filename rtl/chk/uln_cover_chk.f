@@ -1,4 +1,7 @@
 rtl/chk/uln_fe_cover.sv
+rtl/chk/uln_fe_cover_abort.sv
+rtl/chk/uln_fe_cover_cpl.sv
+rtl/chk/uln_fe_cover_irq.sv
 rtl/chk/uln_seg_cover.sv
 rtl/chk/uln_seq_cover.sv
 rtl/chk/uln_core_cover.sv

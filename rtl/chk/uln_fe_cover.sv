@@ -10,18 +10,19 @@ module uln_fe_cover
     input logic dispatch_fire,
     input uln_job_t dispatch_job,
     input logic [MAX_JOB_SLOTS-1:0] kill,
-    input logic [MAX_JOB_SLOTS-1:0] slot_held,
-    input logic [MAX_JOB_SLOTS-1:0] slot_dispatched,
+    input logic reserve_valid,
+    input logic [SLOT_W-1:0] reserve_slot,
+    input logic release_valid,
+    input logic [SLOT_W-1:0] release_slot,
+    input logic copy_valid,
+    input logic [SLOT_W-1:0] copy_slot,
+    input logic take_valid,
+    input logic [SLOT_W-1:0] take_slot,
+    input logic free_valid,
+    input logic [SLOT_W-1:0] free_slot,
     input logic [MAX_JOB_SLOTS-1:0] slot_harq,
     input logic [MAX_JOB_SLOTS-1:0] harq_allow,
     input logic harq_full_event,
-    input logic abort_decide,
-    input logic abort_kill,
-    input logic abort_refuse_slot,
-    input logic abort_posted,
-    input logic [PENDING_ABORTS-1:0] abort_duplicate,
-    input logic [PENDING_ABORTS-1:0] abort_free_entry,
-    input logic [PENDING_ABORTS-1:0] pending_valid,
     input logic [NUM_QUEUES-1:0] arb_request,
     input logic [NUM_QUEUES-1:0] arb_strict,
     input logic [7:0] arb_weight[NUM_QUEUES],
@@ -29,14 +30,6 @@ module uln_fe_cover
     input logic [QUEUE_W-1:0] grant_queue,
     input logic [RING_IDX_W-1:0] ring_cons[NUM_QUEUES],
     input logic [RING_IDX_W-1:0] ring_size[NUM_QUEUES],
-    input logic cpl_ring_full,
-    input logic cpl_enable,
-    input logic [RING_IDX_W-1:0] cpl_prod,
-    input logic [RING_IDX_W-1:0] cpl_cons,
-    input logic irq_completion,
-    input logic irq_count_hit,
-    input logic irq_timer_hit,
-    input logic [31:0] coal_timer,
     input logic ctrl_quiesce,
     input logic [MAX_JOB_SLOTS-1:0] slot_busy
 );
@@ -132,6 +125,37 @@ module uln_fe_cover
       dispatch_fire && seen[dispatch_job.queue_id] &&
       (last_encode[dispatch_job.queue_id] != (desc.opcode == OP_ENCODE)));
 
+  // held and dispatched slots
+  // The job table keeps this state inside, so the cover follows the same slot handshakes to avoid
+  // hierarchical reads in its bind. The updates take the table's order, in which a free wins over
+  // a copy and a copy over a take.
+  logic [MAX_JOB_SLOTS-1:0] slot_held;
+  logic [MAX_JOB_SLOTS-1:0] slot_dispatched;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_held <= '0;
+      slot_dispatched <= '0;
+    end else begin
+      for (int s = 0; s < int'(MAX_JOB_SLOTS); s++) begin
+        if ((reserve_valid && reserve_slot == SLOT_W'(s)) ||
+            (release_valid && release_slot == SLOT_W'(s))) begin
+          slot_held[s] <= 1'b0;
+        end
+        if (copy_valid && copy_slot == SLOT_W'(s)) begin
+          slot_held[s] <= 1'b1;
+          slot_dispatched[s] <= 1'b0;
+        end else if (take_valid && take_slot == SLOT_W'(s)) begin
+          slot_dispatched[s] <= 1'b1;
+        end
+        if (free_valid && free_slot == SLOT_W'(s)) begin
+          slot_held[s] <= 1'b0;
+          slot_dispatched[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // kills ahead of dispatch and of a held HARQ job
   c_kill_before_dispatch :
   cover property (@(posedge clk) disable iff (!rst_n) (kill & slot_held & ~slot_dispatched) != '0);
@@ -144,26 +168,6 @@ module uln_fe_cover
       dispatch_fire && (slot_held & ~slot_dispatched & slot_harq & ~harq_allow) != '0);
   c_harq_invalid_full :
   cover property (@(posedge clk) disable iff (!rst_n) harq_full_event);
-
-  // abort outcomes
-  c_abort_killed :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_decide && abort_kill);
-  c_abort_refused_committed :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_decide && !abort_kill && abort_refuse_slot);
-  c_abort_pending :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      abort_decide && !abort_kill && !abort_refuse_slot && abort_posted && abort_duplicate == '0 &&
-      abort_free_entry != '0);
-  c_abort_pending_again :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      abort_decide && !abort_kill && !abort_refuse_slot && abort_posted && abort_duplicate != '0);
-  c_abort_refused_unposted :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      abort_decide && !abort_kill && !abort_refuse_slot && !abort_posted);
-  c_abort_refused_table_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      abort_decide && !abort_kill && !abort_refuse_slot && abort_posted && abort_duplicate == '0 &&
-      abort_free_entry == '0 && pending_valid == '1);
 
   // arbitration
   logic weight_zero_grant;
@@ -198,18 +202,6 @@ module uln_fe_cover
 
   c_ring_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) ring_wrap != '0);
-
-  // completion ring and interrupts
-  c_cpl_ring_full :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_ring_full && cpl_enable && cpl_prod != cpl_cons);
-  c_irq_count :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      !irq_completion && irq_count_hit && !irq_timer_hit && coal_timer == '0);
-  c_irq_count_before_timer :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      !irq_completion && irq_count_hit && !irq_timer_hit && coal_timer != '0);
-  c_irq_timer :
-  cover property (@(posedge clk) disable iff (!rst_n) !irq_completion && irq_timer_hit && !irq_count_hit);
 
   // quiesce with jobs in slots
   c_quiesce_busy :
