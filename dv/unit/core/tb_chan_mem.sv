@@ -1,3 +1,5 @@
+`default_nettype none
+
 module tb_chan_mem #(
     parameter bit LARGE = 1'b1
 );
@@ -67,6 +69,14 @@ module tb_chan_mem #(
     assign large_errors = 0;
   end
 
+  // clash_go stays low in a run with +clash, which ends in its own check below
+  bench_verdict u_verdict (
+      .small_done  (clash_go && small_done),
+      .large_done  (large_done),
+      .small_errors(small_errors),
+      .large_errors(large_errors)
+  );
+
   initial begin
     string name;
     if ($value$plusargs("clash=%s", name)) begin
@@ -88,14 +98,8 @@ module tb_chan_mem #(
     // the clashes below are refused by the bound checker, so its assertions are switched off
     $assertoff;
     clash_go = 1'b1;
-    wait (small_done === 1'b1 && large_done === 1'b1);
-    if (small_errors != 0 || large_errors != 0) begin
-      $display("FAIL: %0d mismatches at 32 lanes, %0d at %0d lanes", small_errors, large_errors,
-               MAX_ZC);
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
   end
 
 endmodule
+
+`default_nettype wire

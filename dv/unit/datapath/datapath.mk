@@ -3,8 +3,10 @@ DATAPATH_LISTS := rtl/uln.f rtl/core/datapath.f rtl/chk/datapath_chk.f
 DATAPATH_SOURCES := $(DATAPATH_LISTS) $(shell cat $(DATAPATH_LISTS) 2>/dev/null)
 DATAPATH_SYNTH_LANES := 32
 
-# the channel bench shares the channel memory reference with the core unit bench
-DATAPATH_REF_chan := dv/unit/core/chan_mem_ref_pkg.sv
+# the channel bench shares the channel memory reference and the memories of both cores with the
+# core unit bench, and every testbench shares the verdict
+DATAPATH_REF_chan := dv/unit/core/chan_mem_ref_pkg.sv dv/unit/core/chan_mem_cores.sv
+DATAPATH_VERDICT := dv/unit/datapath/bench_verdict.sv
 
 # keep lane loops rolled and skip C++ optimisation because the compile outlasts these short runs
 DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0
@@ -18,11 +20,11 @@ TESTS += datapath_shifter datapath_cnu datapath_chan
 # runs leave the large one out
 # $(1) unit, $(2) build name, $(3) verilator options
 define datapath_test
-$(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1)) \
+$(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1)) $(DATAPATH_VERDICT) \
     dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv
 	@mkdir -p $(DATAPATH_BUILD)
 	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(2) $(DATAPATH_VFLAGS) $(3) $(addprefix -f ,$(DATAPATH_LISTS)) \
-	  $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv \
+	  $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_VERDICT) \
 	  dv/unit/datapath/tb_datapath_$(1).sv --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(2).build.log 2>&1 \
 	  || { tail -n 30 $(DATAPATH_BUILD)/$(2).build.log; exit 1; }
 

@@ -57,20 +57,21 @@ module datapath_chan_bench
     if (first_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
-  // input path side, seen by both cores
-  logic fill_core = 1'b0;
-  logic fill_rd_en = 1'b0;
-  logic fill_rd_bank = 1'b0;
-  logic [COL_W-1:0] fill_rd_col = '0;
-  logic fill_wr_en = 1'b0;
-  logic fill_wr_bank = 1'b0;
-  logic [COL_W-1:0] fill_wr_col = '0;
-  column_t fill_wr_data;
+  // load ports seen by both cores, the combine port idle in this bench
+  logic port_core[PORTS] = '{default: 1'b0};
+  logic port_rd_en[PORTS] = '{default: 1'b0};
+  logic port_rd_bank[PORTS] = '{default: 1'b0};
+  logic [COL_W-1:0] port_rd_col[PORTS] = '{default: '0};
+  logic port_wr_en[PORTS] = '{default: 1'b0};
+  logic port_wr_bank[PORTS] = '{default: 1'b0};
+  logic [COL_W-1:0] port_wr_col[PORTS] = '{default: '0};
+  column_t port_wr_data[PORTS] = '{default: '0};
   column_t fill_rd_data[CORES];
   column_t comb_rd_data[CORES];
 
   // decoder read port of each core
   logic dec_rd_en[CORES] = '{default: 1'b0};
+  logic dec_rd_take[CORES] = '{default: 1'b1};
   logic dec_rd_bank[CORES] = '{default: 1'b0};
   logic [COL_W-1:0] dec_rd_col[CORES] = '{default: '0};
   logic dec_rd_written[CORES] = '{default: 1'b0};
@@ -78,51 +79,7 @@ module datapath_chan_bench
   logic [FILL_W-1:0] dec_rd_hi[CORES] = '{default: '0};
   column_t dec_rd_data[CORES];
 
-  for (genvar core = 0; core < CORES; core++) begin : g_core
-    uln_chan_fill_if #(.LANES(LANES)) fill ();
-
-    assign fill.core = fill_core;
-    assign fill.rd_en = fill_rd_en;
-    assign fill.rd_bank = fill_rd_bank;
-    assign fill.rd_col = fill_rd_col;
-    assign fill.wr_en = fill_wr_en;
-    assign fill.wr_bank = fill_wr_bank;
-    assign fill.wr_col = fill_wr_col;
-    assign fill.wr_data = fill_wr_data;
-    assign fill_rd_data[core] = fill.rd_data;
-
-    // combine port idle in this bench
-    uln_chan_fill_if #(.LANES(LANES)) comb ();
-
-    assign comb.core = 1'b0;
-    assign comb.rd_en = 1'b0;
-    assign comb.rd_bank = 1'b0;
-    assign comb.rd_col = '0;
-    assign comb.wr_en = 1'b0;
-    assign comb.wr_bank = 1'b0;
-    assign comb.wr_col = '0;
-    assign comb.wr_data = '0;
-    assign comb_rd_data[core] = comb.rd_data;
-
-    uln_chan_mem #(
-        .LANES(LANES),
-        .CHAN_LATENCY(chan_latency(core))
-    ) u_dut (
-        .clk(clk),
-        .rst_n(rst_n),
-        .core_id(1'(core)),
-        .fill(fill.mem),
-        .comb(comb.mem),
-        .rd_en(dec_rd_en[core]),
-        .rd_take(1'b1),
-        .rd_bank(dec_rd_bank[core]),
-        .rd_col(dec_rd_col[core]),
-        .rd_written(dec_rd_written[core]),
-        .rd_lo(dec_rd_lo[core]),
-        .rd_hi(dec_rd_hi[core]),
-        .rd_data(dec_rd_data[core])
-    );
-  end
+  chan_mem_cores #(.LANES(LANES)) u_mem (.*);
 
   chan_mem_ref #(LANES) reference = new();
 
@@ -147,8 +104,8 @@ module datapath_chan_bench
       end
 
       for (int core = 0; core < CORES; core++) begin
-        reference.load_read(FILL, core, fill_rd_en && (fill_core == 1'(core)), int'(fill_rd_bank),
-                            int'(fill_rd_col), 1'b0);
+        reference.load_read(FILL, core, port_rd_en[FILL] && (port_core[FILL] == 1'(core)),
+                            int'(port_rd_bank[FILL]), int'(port_rd_col[FILL]), 1'b0);
         reference.load_read(COMB, core, 1'b0, 0, 0, 1'b0);
         if (dec_rd_en[core]) begin
           reference.decoder_read(core, 1'b1, cycle + chan_latency(core), int'(dec_rd_bank[core]),
@@ -157,9 +114,9 @@ module datapath_chan_bench
         end
       end
 
-      if (fill_wr_en) begin
-        reference.write(FILL, int'(fill_core), int'(fill_wr_bank), int'(fill_wr_col), fill_wr_data,
-                        1'b0);
+      if (port_wr_en[FILL]) begin
+        reference.write(FILL, int'(port_core[FILL]), int'(port_wr_bank[FILL]),
+                        int'(port_wr_col[FILL]), port_wr_data[FILL], 1'b0);
       end
     end
   end
@@ -194,17 +151,19 @@ module datapath_chan_bench
   task automatic drive_cycle(bit fill_read, bit fill_write, bit [CORES-1:0] decoder_read);
     int unsigned core;
     logic [COL_W-1:0] read_column;
+    logic [COL_W-1:0] write_column;
     core = $urandom_range(CORES - 1);
     read_column = COL_W'($urandom_range(MAX_COLS - 1));
     @(posedge clk);
-    fill_core <= 1'(core);
-    fill_rd_en <= fill_read;
-    fill_rd_bank <= fill_bank[core];
-    fill_rd_col <= read_column;
-    fill_wr_en <= fill_write;
-    fill_wr_bank <= fill_bank[core];
-    fill_wr_col <= ($urandom_range(7) == 0) ? read_column : COL_W'($urandom_range(MAX_COLS - 1));
-    fill_wr_data <= random_column();
+    port_core[FILL] <= 1'(core);
+    port_rd_en[FILL] <= fill_read;
+    port_rd_bank[FILL] <= fill_bank[core];
+    port_rd_col[FILL] <= read_column;
+    port_wr_en[FILL] <= fill_write;
+    port_wr_bank[FILL] <= fill_bank[core];
+    write_column = ($urandom_range(7) == 0) ? read_column : COL_W'($urandom_range(MAX_COLS - 1));
+    port_wr_col[FILL]  <= write_column;
+    port_wr_data[FILL] <= random_column();
     fill_reads += int'(fill_read);
     fill_writes += int'(fill_write);
 
@@ -240,23 +199,22 @@ module datapath_chan_bench
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int column = 0; column < MAX_COLS; column++) begin
           @(posedge clk);
-          fill_core <= 1'(core);
-          fill_wr_en <= 1'b1;
-          fill_wr_bank <= 1'(bank);
-          fill_wr_col <= COL_W'(column);
-          fill_wr_data <= random_column();
+          port_core[FILL] <= 1'(core);
+          port_wr_en[FILL] <= 1'b1;
+          port_wr_bank[FILL] <= 1'(bank);
+          port_wr_col[FILL] <= COL_W'(column);
+          port_wr_data[FILL] <= random_column();
         end
       end
     end
     @(posedge clk);
-    fill_wr_en <= 1'b0;
+    port_wr_en[FILL] <= 1'b0;
   endtask
 
   initial begin
     process::self().srandom(SEED);
     done = 1'b0;
     errors = 0;
-    fill_wr_data = '0;
     fill_bank[0] = 1'b0;
     fill_bank[1] = 1'b1;
 
@@ -280,8 +238,8 @@ module datapath_chan_bench
       drive_cycle(fill_read, fill_write, decoder_read);
     end
     @(posedge clk);
-    fill_rd_en   <= 1'b0;
-    fill_wr_en   <= 1'b0;
+    port_rd_en[FILL] <= 1'b0;
+    port_wr_en[FILL] <= 1'b0;
     dec_rd_en[0] <= 1'b0;
     dec_rd_en[1] <= 1'b0;
     repeat (6) @(posedge clk);

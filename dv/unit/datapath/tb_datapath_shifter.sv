@@ -1,3 +1,5 @@
+`default_nettype none
+
 module tb_datapath_shifter #(
     parameter bit LARGE = 1'b1
 );
@@ -26,19 +28,12 @@ module tb_datapath_shifter #(
         .errors(large_errors)
     );
   end else begin : g_no_large
-    assign large_done = 1'b1;
+    assign large_done   = 1'b1;
     assign large_errors = 0;
   end
 
-  initial begin
-    wait (small_done === 1'b1 && large_done === 1'b1);
-    if (small_errors != 0 || large_errors != 0) begin
-      $display("FAIL: %0d mismatches at 32 lanes, %0d at %0d lanes", small_errors, large_errors,
-               MAX_ZC);
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
-  end
+  bench_verdict u_verdict (.*);
 
 endmodule
+
+`default_nettype wire
