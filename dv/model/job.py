@@ -176,6 +176,14 @@ def input_path(job, seg, llrs, gains, r, e, k0, harq_store):
     return c, soft, received, bank, harq_cols, top
 
 
+def csi_gains(job, csi_bytes):
+    """Gain of every LLR of the job stream, 64 being one."""
+    if not job.csi:
+        return np.full(job.g, 64, dtype=np.int64)
+    csi = np.frombuffer(bytes(csi_bytes), dtype=np.uint8).astype(np.int64)
+    return np.maximum(csi[np.arange(job.g) // job.qm], 64)
+
+
 def decode_job(job, llr_bytes, csi_bytes=None, regs=None, harq_store=None, schedule=None):
     regs = regs or Registers()
     harq_store = harq_store if harq_store is not None else HarqStore()
@@ -186,11 +194,7 @@ def decode_job(job, llr_bytes, csi_bytes=None, regs=None, harq_store=None, sched
     lengths = params.block_lengths(job.g, seg.c, job.qm, job.layers)
     k0 = params.start_position(seg, job.rv)
     x = to_signed(llr_bytes)
-    if job.csi:
-        csi = np.frombuffer(bytes(csi_bytes), dtype=np.uint8).astype(np.int64)
-        gains_all = np.maximum(csi[np.arange(job.g) // job.qm], 64)
-    else:
-        gains_all = np.full(job.g, 64, dtype=np.int64)
+    gains_all = csi_gains(job, csi_bytes)
 
     blocks = []
     start = 0
