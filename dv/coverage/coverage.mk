@@ -20,7 +20,8 @@ COV_UNITS := fe,dma,seg,rr,harq,core,enc
 # top-level tests on the 32-lane default build and on the bare build
 COV_SMALL_TESTS = $(addprefix tb_,$(TB_SMALL_TESTS) $(TB_DIRECTED_SMALL)) tb_cases \
 	$(addprefix tb_corner_,$(TB_CORNERS)) \
-	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS) $(TB_RULES_TESTS) $(TB_COVER_TESTS) $(TB_SPEC_TESTS))
+	$(addprefix tb_,$(TB_ENCODE_TESTS) $(TB_HARQ_TESTS) $(TB_RULES_TESTS) $(TB_COVER_TESTS) $(TB_SPEC_TESTS) \
+	$(TB_NUMERICS_TESTS))
 COV_BARE_TESTS = tb_encode_none tb_harq_none
 
 # every test of the 384-lane default build; its instrumented build is the slowest step of the target

@@ -46,6 +46,7 @@ class uln_tb_tests;
         if (!found) run_rules(name, found);
         if (!found) run_cover(name, found);
         if (!found) run_spec(name, found);
+        if (!found) run_numerics(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -61,6 +62,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_rules.svh"
   `include "uln_tb_tests_cover.svh"
   `include "uln_tb_tests_spec.svh"
+  `include "uln_tb_tests_numerics.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);
