@@ -498,6 +498,36 @@ bare build.
      - Retry jobs, with and without offset overrides.
      - ``c_decode_retry``, ``c_retry``
      - retry with the second offset
+   * - ``tb_numerics_front_end``
+     - 32
+     - HARQ first transmissions of ``numerics_front_end.vec`` without repetition, each LLR buffer holding every byte from -128 to 127, at scales 0, 1, 3, 64, 128, 160, 256, 384, 2047, 2048 and 4095 over every Qm. The soft buffer after each job holds the channel LLR of every position and must equal the model's, as must payload, reports and record.
+     -
+     - scale and clip, rounding half away from zero at ties, -128 read as -127
+   * - ``tb_numerics_csi``
+     - 32
+     - CSI-mode first transmissions of ``numerics_csi.vec``, CSI bytes 0, 1, 2, 32, 63, 64, 65, 66, 96, 127, 128, 129, 192, 254 and 255 against every input byte, for every Qm, Qm 4 with two layers, and scales 8, 64, 2048 and 4095, compared as above.
+     -
+     - CSI gain, threshold of 1, one CSI byte per modulation symbol
+   * - ``tb_numerics_harq``
+     - 32
+     - ``numerics_harq.vec`` on one process (BG2, Zc 7, ten LLRs per position) with ready at 70 percent and latency up to 24 on both masters: a first transmission whose folds end at 127, -127, 100, -100, 1, -1 and 0, a combination whose folds saturate inside a window (five +31 then five -31, the reverse, alternating, all +31, all -31), a combination with RV 2 and a new first transmission. Every soft buffer must equal the model's, and the combined buffer must hold 127, -127 and 0 and never -128.
+     -
+     - fold of repeated LLRs before the saturating add to the stored value, R4
+   * - ``tb_numerics_offsets``
+     - 32
+     - ``numerics_offsets.vec``: one BG1 and one BG2 channel each decoded with descriptor offsets 0, 1, 15, 16, 30 and 31, and retry jobs whose first attempt fails, with either override alone and both (31 then 0, 0 then 31). OFFSET_BG1 and OFFSET_BG2 are then written with 31 and 0 (retry 0 and 31), read back, and ``numerics_offsets_regs.vec`` decodes with and without overrides.
+     -
+     - offset per base graph and per job, retry offset, offsets 0 and 31
+   * - ``tb_numerics_rate``
+     - 32
+     - ``numerics_rate.vec`` at BG2 A = 168 (Zc 32, 136 filler bits), HARQ first transmissions and plain decodes, with ready at 70 percent and latency up to 24 on both masters: every RV with and without wrap, and limited buffers with Ncb 258 and 259 (just past the filler end), 600 and 601, 1,599 and 1,600. RV 2 and 3 at Ncb 258 and RV 1 at 600 and 601 start inside the filler. TBS_LBRM of 2^32 - 1, 1,431,656,099 and 0xAAAAAAAB give Ncb = N although their triple does not fit 32 bits.
+     -
+     - limited buffer, k0 from Ncb, filler skipped by the selection, every RV at the largest filler
+   * - ``tb_numerics_erased``
+     - 32
+     - ``numerics_erased.vec``: blocks whose LLRs are all 0 (BG1 with and without early termination, BG2 at the largest filler), LLRs at scale 0, CSI bytes of 0, 1 and 64 on one channel, an erased first transmission with RV 2 followed by a noiseless combination with RV 0, and a noiseless first transmission followed by an erased combination with RV 2. Erased blocks must decode to zeros with the CRC passing, and the noiseless HARQ blocks stop after one or two sweeps as the highest-column rule of the active layers gives.
+     -
+     - every LLR erased, hard decision of zero, active layers with HARQ
    * - ``tb_large``
      - 384
      - Every job of ``large.vec`` (Zc up to 384, Qm 1 at Zc 384, a BG1 block with an all-filler column, two blocks). The input rate of the largest job is printed.
