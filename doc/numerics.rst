@@ -125,7 +125,9 @@ earlier blocks' E. Within the block, LLR k Qm + j (symbol k, stream j) is
 e-sequence entry j E_r / Qm + k, which inverts the bit interleaver of
 clause 5.4.2.2. Entry i of the e-sequence maps to the circular-buffer
 position reached by advancing i non-filler positions from k0, wrapping at
-Ncb, as in clause 5.4.2.1. Circular-buffer position p is codeword position
+Ncb, as in clause 5.4.2.1. Entry 0 is the first non-filler position at or
+after k0, which differs from k0 only when a limited buffer places k0 inside
+the filler range. Circular-buffer position p is codeword position
 p + 2 Zc, and codeword position b lies in column floor(b / Zc), lane
 b mod Zc.
 
@@ -269,7 +271,9 @@ punctured columns included, which carry payload) are checked against the
 block CRC: CRC24B when C is above 1, otherwise the TB CRC. A CRC passes when
 the register after the last bit is zero. Generator polynomials are those of
 clause 5.1; registers start at zero and bits enter most significant first,
-in codeword order.
+in codeword order. A block whose LLRs are all zero therefore decodes to an
+all-zero payload that passes its CRC, so the status cannot tell an erased
+transmission from a good one of zeros.
 
 Retry
 -----
