@@ -640,6 +640,7 @@ def baseline(runner, test):
     if trace and result == "passed":
         runner.inputs[test] = read_trace(trace, tree) | read_trace(trace + ".run", tree)
         runner.baseline_passed[test] = True
+        write_inputs(os.path.join(folder, f"{test}.inputs"), test_files(runner, test))
     return {"test": test, "result": result, "seconds": round(time.time() - start)}
 
 
@@ -685,31 +686,52 @@ def tool_versions():
     return text
 
 
-def row_digest(runner, row):
-    runner.baseline_done[row["test"]].wait()
-    if not runner.baseline_passed.get(row["test"]):
+# the files hashed for every row of a test, or None while a part is missing
+def test_files(runner, test):
+    if not runner.baseline_passed.get(test):
         return None
-    files = set(runner.inputs[row["test"]]) | {row["file"]}
-    if row["test"] in SHARED_TESTS:
+    files = set(runner.inputs[test])
+    if test in SHARED_TESTS:
         if runner.shared_inputs is None:
             return None
         files |= runner.shared_inputs
-    digest = hashlib.sha256(runner.tools.encode())
-    for name in COLUMNS:
-        digest.update(f"{name}={row[name]}\n".encode())
-    digest.update(f"build-{row['test']}\nrun-{row['test']} {FIRST_FAIL}\n".encode())
-    # the shared inputs are kept between runs, so make may not read their generators again
-    if row["test"] in SHARED_TESTS:
+        # the shared inputs are kept between runs, so make may not read their generators again
         for relative in SHARED_PATHS:
             source = os.path.join(WORK, "shared", relative)
             found = [source] if os.path.isfile(source) else []
             for folder, _, names in os.walk(source):
                 found += [os.path.join(folder, name) for name in names]
             files |= set(found)
+    return files
+
+
+def input_name(path):
+    return os.path.relpath(path, WORK) if path.startswith(WORK) else path
+
+
+# one line per file, sha256sum style, so that the inputs of two runs can be compared with diff
+def write_inputs(path, files):
+    if files is None:
+        return
+    with open(path, "w") as handle:
+        for name in sorted(files):
+            with open(name, "rb") as source:
+                handle.write(f"{hashlib.sha256(source.read()).hexdigest()}  {input_name(name)}\n")
+
+
+def row_digest(runner, row):
+    runner.baseline_done[row["test"]].wait()
+    files = test_files(runner, row["test"])
+    if files is None:
+        return None
+    files = files | {row["file"]}
+    digest = hashlib.sha256(runner.tools.encode())
+    for name in COLUMNS:
+        digest.update(f"{name}={row[name]}\n".encode())
+    digest.update(f"build-{row['test']}\nrun-{row['test']} {FIRST_FAIL}\n".encode())
     for path in sorted(files):
         with open(path, "rb") as handle:
-            name = os.path.relpath(path, WORK) if path.startswith(WORK) else path
-            digest.update(name.encode() + b"\0" + handle.read() + b"\0")
+            digest.update(input_name(path).encode() + b"\0" + handle.read() + b"\0")
     return digest.hexdigest()
 
 
@@ -876,6 +898,9 @@ def run(args):
         return 1
     waived = [row for row in read_table() if row["waiver"]]
     runner = Runner(args)
+    if args.digests and not (args.baseline and runner.tools):
+        print("mutants: --digests needs the baselines, strace and every tool version")
+        return 1
     shutil.rmtree(os.path.join(WORK, "base"), ignore_errors=True)
     os.makedirs(os.path.join(WORK, "base"))
     copy_tree(os.path.join(WORK, "base", "tree"))
@@ -893,11 +918,11 @@ def run(args):
     slots = Slots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row in rows:
-            if row["waiver"].startswith(EQUIVALENT) and args.baseline:
+            if row["waiver"].startswith(EQUIVALENT) and args.baseline and not args.digests:
                 jobs.append(pool.submit(slots.run, run_equivalence, runner, row))
         for test in sorted(tests, key=lambda test: -weight.get(test, 1)):
             jobs.append(pool.submit(slots.run, run_baseline, runner, test))
-        for row in ordered:
+        for row in ordered if not args.digests else []:
             jobs.append(pool.submit(slots.run, run_row, runner, row))
         try:
             for job in concurrent.futures.as_completed(jobs):
@@ -927,6 +952,10 @@ def run(args):
             runner.stop()
             raise
 
+    # the shared make runs in a thread of its own and would outlive the script
+    runner.shared_ready.wait()
+    if args.digests:
+        return write_digests(runner, rows, baselines)
     write_results(results)
     counts = {}
     kept = 0
@@ -968,6 +997,20 @@ def run(args):
         if outcome["result"] in ("not built", "line gone"):
             print(f"mutants: {row['id']} {outcome['result']}, remove it from {TABLE}")
             failed = True
+    return 1 if failed else 0
+
+
+def write_digests(runner, rows, baselines):
+    kills = read_kills()
+    failed = any(outcome["result"] != "passed" for outcome in baselines)
+    with open(os.path.join(WORK, "base", "digests.tsv"), "w") as handle:
+        for row in sorted(rows, key=lambda row: row["id"]):
+            digest = row_digest(runner, row)
+            kept = kills.get(row["id"])
+            state = "no digest" if digest is None else "record holds" if kept and kept[1] == digest else "would run"
+            failed = failed or digest is None
+            handle.write(f"{row['id']}\t{row['test']}\t{digest or '-'}\t{state}\n")
+            print(f"{row['id']:<5} {state:<12} {row['test']} {digest or ''}")
     return 1 if failed else 0
 
 
@@ -1020,6 +1063,9 @@ def main():
     run_parser.add_argument("--equiv-jobs", type=int, default=4, help="eqy jobs for a waived equivalent row")
     run_parser.add_argument("--no-baseline", dest="baseline", action="store_false", help="skip baselines and proofs")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
+    run_parser.add_argument(
+        "--digests", action="store_true", help="run the baselines only and print the digest of every row"
+    )
     run_parser.add_argument(
         "--all", dest="records", action="store_false", help=f"run every row, ignoring the kills kept in {KILLS}"
     )
