@@ -384,7 +384,6 @@ class Runner:
         self.wide = threading.Semaphore(1)
         # files each baseline read, set once its build and run are over
         self.inputs = {}
-        self.shared_inputs = None
         self.baseline_done = {}
         self.baseline_passed = {}
         self.tools = tool_versions() if shutil.which("strace") else None
@@ -412,6 +411,9 @@ class Runner:
             name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")
         }
         environment["TMPDIR"] = "/tmp"
+        # python opens a module's source only when it has no bytecode for it, and the baselines
+        # share one tree, so without this a model file is traced by whichever test compiled it first
+        environment["PYTHONDONTWRITEBYTECODE"] = "1"
         environment.update(self.cache)
         command = ["make", "--no-print-directory", f"JOBS={self.args.row_jobs}"] + goals
         if trace:
@@ -488,17 +490,16 @@ def add_shared(runner, tree):
     return True
 
 
+# the generated files name their output folder in their first line, so it is given relative to the
+# tree to keep the clone's location out of the rows' hash
 def prepare_shared(runner):
-    folder = os.path.abspath(os.path.join(WORK, "shared"))
+    tree = os.path.join(WORK, "base", "tree")
+    folder = os.path.relpath(os.path.join(WORK, "shared"), tree)
     log = os.path.join(WORK, "shared.log")
     if os.path.exists(log):
         os.remove(log)
     goals = [f"BUILD={folder}"] + [goal.replace("build/", folder + "/", 1) for goal in SHARED_GOALS]
-    tree = os.path.join(WORK, "base", "tree")
-    trace = os.path.abspath(os.path.join(WORK, "base", "shared.trace")) if runner.tools else None
-    runner.shared_ok = runner.command(goals, tree, log, BUILD_TIMEOUT, trace) == "ok"
-    if trace:
-        runner.shared_inputs = read_trace(trace, tree)
+    runner.shared_ok = runner.command(goals, tree, log, BUILD_TIMEOUT) == "ok"
     runner.shared_ready.set()
 
 
@@ -691,11 +692,9 @@ def test_files(runner, test):
     if not runner.baseline_passed.get(test):
         return None
     files = set(runner.inputs[test])
+    # the shared files are kept between runs and their generators run only when out of date, so
+    # the files themselves are hashed rather than what made them
     if test in SHARED_TESTS:
-        if runner.shared_inputs is None:
-            return None
-        files |= runner.shared_inputs
-        # the shared inputs are kept between runs, so make may not read their generators again
         for relative in SHARED_PATHS:
             source = os.path.join(WORK, "shared", relative)
             found = [source] if os.path.isfile(source) else []
