@@ -503,15 +503,17 @@ def prepare_shared(runner):
     runner.shared_ready.set()
 
 
+# Only the recorded line is mutated. A text found on other lines is never taken from there, because
+# a repeated text such as a reset branch would then put the fault into another statement.
 def locate(lines, row):
-    # the recorded line, else the one other line with exactly the old text
     number = int(row["line"]) - 1
-    if number < len(lines) and lines[number].strip() == row["old"]:
-        return number, ""
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) == 1:
-        return matches[0], f"moved to line {matches[0] + 1}"
-    return None, "line gone"
+    if 0 <= number < len(lines) and lines[number].strip() == row["old"]:
+        return number, "", ""
+    found = [str(index + 1) for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not found:
+        return None, "line gone", "text not in the file"
+    note = f"line {row['line']} does not hold the text, found at line {', '.join(found)}, correct the line in {TABLE}"
+    return None, "wrong line", note
 
 
 def run_row(runner, row):
@@ -532,7 +534,7 @@ def run_row(runner, row):
             return {"row": row, "result": "killed", "note": kept[3], "seconds": 0, "record": True}
 
     def finish(result, note=""):
-        if result in ("killed", "not built", "line gone") and not args.keep:
+        if result in ("killed", "not built", "line gone", "wrong line") and not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
         if result == "killed" and args.baseline and runner.tools:
             digest_now = digest or row_digest(runner, row)
@@ -548,9 +550,9 @@ def run_row(runner, row):
         return finish("line gone", "file gone")
     with open(target) as handle:
         lines = handle.readlines()
-    index, note = locate(lines, row)
+    index, result, note = locate(lines, row)
     if index is None:
-        return finish("line gone", note)
+        return finish(result, note)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
@@ -821,9 +823,9 @@ def equivalence(row, jobs):
     # the unit's module with and without the fault, proved equal by eqy
     with open(row["file"]) as handle:
         lines = handle.readlines()
-    index, _ = locate(lines, row)
+    index, result, note = locate(lines, row)
     if index is None:
-        return "line gone"
+        return f"{result}, {note}"
     top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -996,6 +998,9 @@ def run(args):
         if outcome["result"] in ("not built", "line gone"):
             print(f"mutants: {row['id']} {outcome['result']}, remove it from {TABLE}")
             failed = True
+        if outcome["result"] == "wrong line":
+            print(f"mutants: {row['id']} {row['file']}: {outcome['note']}")
+            failed = True
     return 1 if failed else 0
 
 
@@ -1024,6 +1029,24 @@ def write_results(results):
                 f"{row['id']}\t{row['file']}\t{row['line']}\t{row['kind']}\t{row['test']}\t"
                 f"{result}\t{outcome['seconds']}\t{outcome['note']}\n"
             )
+
+
+# every row's line against the files, cheap enough to run before each mutant run
+def check(args):
+    rows = read_table()
+    bad = 0
+    for row in rows:
+        if not os.path.isfile(row["file"]):
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tfile gone")
+            bad += 1
+            continue
+        with open(row["file"]) as handle:
+            index, result, note = locate(handle.readlines(), row)
+        if index is None:
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{result}, {note}")
+            bad += 1
+    print(f"mutants check: {len(rows)} rows, {bad} with a line that does not hold their text")
+    return 1 if bad or not rows else 0
 
 
 def prune(args):
@@ -1068,6 +1091,7 @@ def main():
     run_parser.add_argument(
         "--all", dest="records", action="store_false", help=f"run every row, ignoring the kills kept in {KILLS}"
     )
+    sub.add_parser("check", help="check that the line of every row holds its old text")
     sub.add_parser("prune", help="drop rows that did not build or whose line is gone")
     equiv_parser = sub.add_parser("equiv", help="prove rows equivalent with eqy")
     equiv_parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -1085,6 +1109,8 @@ def main():
         return run(args)
     if args.command == "equiv":
         return equiv(args)
+    if args.command == "check":
+        return check(args)
     return prune(args)
 
 

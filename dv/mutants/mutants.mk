@@ -8,13 +8,16 @@ MUTANTS_ARGS = --jobs $(MUTANTS_JOBS) --row-jobs $(MUTANTS_ROW_JOBS) --timeout $
 
 # the copies are taken once the shared case files in the tree are made; the + hands the jobserver
 # to the script, whose rows then share the processors with other goals
-.PHONY: mutants mutants-all
-mutants:
+.PHONY: mutants mutants-all mutants-check
+mutants-check:
+	$(PYTHON) scripts/mutants.py check
+
+mutants: mutants-check
 	$(test_shared)
 	+$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run $(MUTANTS_ARGS)
 
 # every row runs again and its kill is recorded anew
-mutants-all:
+mutants-all: mutants-check
 	$(test_shared)
 	+$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run --all $(MUTANTS_ARGS)
 MUTANTS_IN_CI := 1
