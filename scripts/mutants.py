@@ -512,7 +512,8 @@ def locate(lines, row):
     found = [str(index + 1) for index, line in enumerate(lines) if line.strip() == row["old"]]
     if not found:
         return None, "line gone", "text not in the file"
-    note = f"line {row['line']} does not hold the text, found at line {', '.join(found)}, correct the line in {TABLE}"
+    where = f"line {found[0]}" if len(found) == 1 else f"lines {', '.join(found)}"
+    note = f"line {row['line']} does not hold the text, found at {where}, correct the line in {TABLE}"
     return None, "wrong line", note
 
 
