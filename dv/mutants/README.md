@@ -11,7 +11,7 @@ It is never a parameter, define or switch of the design, and the files in
 | Column | Meaning |
 |---|---|
 | `id` | row name, `M01` upward, never reused |
-| `file`, `line` | the line as drawn |
+| `file`, `line` | the line that is mutated |
 | `kind` | `control` or `datapath` |
 | `operator` | the fault from the fixed operator list |
 | `old`, `new` | the line without its indentation, before and after the fault |
@@ -19,8 +19,11 @@ It is never a parameter, define or switch of the design, and the files in
 | `waiver` | `-`, or the reason the row may survive |
 
 The table is committed before any of its rows is run. A row leaves the table
-only when its mutant does not lint or build, or when its line is gone from the
-RTL. Later draws only append rows, under a comment line that records the draw.
+only when its mutant does not lint or build, or when its old text is gone from
+its file. Where the text occurs more than once in the file, the line number
+decides which occurrence is mutated, so a line number that has moved is
+corrected in the table, and the row stays. Later draws only append rows, under
+a comment line that records the draw.
 The test of a row may be changed only to another test of the same unit, and
 the row is run again on it. At most two rows carry a waiver. A waiver that
 begins with `equivalent` is checked on every run by an eqy proof of the unit's
@@ -148,18 +151,24 @@ a log per row in `build/mutants/<id>/run.log`.
 | `timeout` | a step ran past its wall-clock limit (`MUTANTS_TIMEOUT`, 1200 s for the test), which counts as survived until rerun |
 | `not built` | lint or the test build failed, so the row must leave the table |
 | `line gone` | the old text is no longer in the file, so the row must leave the table |
+| `wrong line` | the recorded line does not hold the old text, which stands on other lines of the file, so the table's line number must be corrected |
 
 The verdict is looked for in the output of `make run-<test>` and in the
 simulation logs the run wrote. The `FAIL: <test> (exit <n>)` lines that the
 run recipes of `core_lanes32` and `enc_core_unit` print on any non-zero exit
 are not a verdict, since a crash produces them too.
 
-A row whose recorded line has moved is applied where its old text now stands,
-provided that text occurs exactly once in the file. The target fails when a
-row survives or times out without a waiver, when a row crashes its test, when
-a row did not build or lost its line, when more than two rows are waived,
-when eqy does not prove a row waived as equivalent, or when a test fails on
-the unchanged copy. The summary line counts waived rows as `waived`.
+Only the recorded line of a row is mutated. A row whose line no longer holds
+its old text is reported as `wrong line` with the lines where the text now
+stands, and is never applied to another occurrence. Both targets first run
+`scripts/mutants.py check` (`make mutants-check`), which compares the line of
+every row with its file, prints each row whose line does not hold its text
+with the file, the recorded line and the lines where the text is found, and
+fails on any such row. The target fails when a row survives or times out
+without a waiver, when a row crashes its test, when a row did not build, lost
+its line or names the wrong line, when more than two rows are waived, when eqy
+does not prove a row waived as equivalent, or when a test fails on the
+unchanged copy. The summary line counts waived rows as `waived`.
 `scripts/mutants.py prune` removes the rows that the last run reported as not
 built or line gone.
 
@@ -179,13 +188,26 @@ The input files of a row are taken from its baseline. The build and the run
 of each test on the unchanged copy run under `strace`, and every file of the
 tree they open for reading is hashed, except outputs of the run (`build/`,
 `__pycache__` and files it writes). This covers the makefiles, file lists,
-RTL, checkers, benches, case files and the scripts that generate case files.
-The hash also covers:
+RTL, checkers, benches, case files and the scripts that generate case files,
+with the model modules they import. The list of a test's input files, each
+with its SHA-256, is written to `build/mutants/base/<test>.inputs`, so that the
+inputs of two runs can be compared with `diff`. `scripts/mutants.py run
+--digests` runs only the baselines and prints the hash of every selected row
+and whether its record still holds.
+
+Python reads a module's source only when it has no bytecode for it, and the
+baselines share one tree, so with bytecode written a model file would be
+traced only by the test that compiled it first, and the hash would depend on
+the order and timing of the baselines. Every make of the mutant run is
+therefore started with `PYTHONDONTWRITEBYTECODE=1`. The hash also covers:
 
 - the faulty file and the row as written in the table (old and new text, test)
 - the build and run goals with `UNIT_PLUSARGS=+first_fail`
 - the model vectors and `rr_unit` inputs shared across the copies, for the
-  tests that read them
+  tests that read them, hashed as files rather than through the trace of
+  their generators, which run only when the kept files are out of date. They
+  are made in a folder named relative to the tree, because the vectors record
+  their output folder in their first line.
 - the versions of Verilator, g++, make and Python, and the name and version
   of every installed Python package
 
@@ -240,51 +262,56 @@ hierarchies have not changed since those proofs.
 | Row | Reason |
 |---|---|
 | M11 | line gone, the line now tests `startable` instead of `waiting` |
-| M13 | line gone, `if (!rst_n) begin` occurs several times in `uln_job_table.sv` |
 | M26 | not built, the cast width of `s2_vec` became 513 bits (`WIDTHTRUNC`) |
-| M34 | line gone, the coded-bit writer moved into `uln_group_writer` |
-| M10 | line gone, `if (!rst_n) begin` now occurs several times in `uln_cnu_upd.sv` |
-| M53 | line gone, the filler flag line of `uln_chan_mem.sv` was rewritten |
+| M34 | line gone, the reset branch of `done_valid` that it named moved with the coded-bit writer into `uln_group_writer.sv` |
+| M53 | line gone, the filler flag line of `uln_chan_mem.sv` now compares `FILL_W'(lane)` where the row has `N_W'(lane)` |
 
-M40 and M44 change a reset condition whose text occurs several times in its
-file. If that line moves, the row will report its line gone.
+M10, M13, M40 and M44 change a reset condition whose text occurs several times
+in its file. When such a line moves, the new line number is the occurrence
+that is the same statement, found from the change to the file.
 
 ## Results
 
 Every row below was killed by a check, an assertion or the cycle watchdog of
-its test, except the two waived rows, which survive as expected. Every row was
-last run with `scripts/mutants.py run --all`, in two runs side by side: the
-rows of `seg_chain_unit` and `encpath_unit` in one, the other rows in the
-other. The baselines of all twelve tests passed, and every kill below is held
-in `kills.tsv`.
+its test, except the two waived rows, which survive as expected. M10 and M13
+were run one at a time with `scripts/mutants.py run --only`, each beside the
+baseline of its test, and have no record yet. Every other row was last run
+with `scripts/mutants.py run --all`, in two runs side by side: the rows of
+`seg_chain_unit` and `encpath_unit` in one, the other rows in the other. The
+baselines of all twelve tests passed. The records in `kills.tsv` were written
+with the earlier line numbers and without the model sources in the hash of
+the tests that run a generator, so those rows run again until the records are
+renewed with `make mutants-all`.
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
 | M01 | `uln_dma_rd.sv:186` | control | `dma_unit` | killed | `a_outstanding_limit` |
-| M02 | `uln_regs.sv:291` | control | `fe_unit` | killed | IRQ_STATUS check |
+| M02 | `uln_regs.sv:292` | control | `fe_unit` | killed | IRQ_STATUS check |
 | M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
-| M04 | `uln_term.sv:40` | control | `core_lanes32` | killed | iteration check |
+| M04 | `uln_term.sv:41` | control | `core_lanes32` | killed | iteration check |
 | M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu_l32` | killed | worked example minima check |
 | M06 | `uln_rr_accum.sv:91` | control | `rr_unit_l32` | killed | `a_done_top` |
-| M07 | `uln_job_table.sv:337` | datapath | `fe_unit` | killed | kill of a job not named |
-| M08 | `uln_regs.sv:578` | datapath | `fe_unit` | killed | ring register reset values |
-| M09 | `uln_cb_pack.sv:119` | control | `seg_chain_unit` | killed | `a_summary_ready` |
-| M12 | `uln_core_issue.sv:180` | control | `core_lanes32` | killed | `a_free_overflow` |
-| M14 | `uln_job_table.sv:400` | control | `fe_unit` | killed | PENDING_ABORT reset values |
+| M07 | `uln_job_table.sv:384` | datapath | `fe_unit` | killed | kill of a job not named |
+| M08 | `uln_regs.sv:591` | datapath | `fe_unit` | killed | ring register reset values |
+| M09 | `uln_cb_pack.sv:125` | control | `seg_chain_unit` | killed | `a_summary_ready` |
+| M10 | `uln_cnu_upd.sv:52` | control | `datapath_cnu_l32` | killed | `a_early_latency` |
+| M12 | `uln_core_issue.sv:241` | control | `core_lanes32` | killed | `a_free_overflow` |
+| M13 | `uln_job_table.sv:255` | control | `fe_unit` | killed | records missing after the drain limit |
+| M14 | `uln_job_table.sv:447` | control | `fe_unit` | killed | PENDING_ABORT reset values |
 | M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
-| M16 | `uln_core_drain.sv:122` | control | `core_lanes32` | killed | `a_q_ready` |
+| M16 | `uln_core_drain.sv:124` | control | `core_lanes32` | killed | `a_q_ready` |
 | M17 | `uln_cb_concat.sv:159` | control | `seg_chain_unit` | killed | cycle watchdog |
 | M18 | `uln_rr_accum.sv:106` | control | `rr_unit_l32` | killed | `a_done_top` |
 | M19 | `uln_seg_emit.sv:95` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
-| M20 | `uln_cb_pack.sv:159` | datapath | `seg_chain_unit` | killed | `a_beat_reserved` |
+| M20 | `uln_cb_pack.sv:165` | datapath | `seg_chain_unit` | killed | `a_beat_reserved` |
 | M21 | `uln_cnu_min.sv:124` | datapath | `datapath_cnu_l32` | killed | minimum outputs against the reference arithmetic |
-| M22 | `uln_cb_pack.sv:296` | datapath | `seg_chain_unit` | killed | `a_out_beat_size` |
-| M23 | `uln_llr_scale.sv:240` | datapath | `rr_unit_l32` | survived, waived | proved equivalent by eqy |
+| M22 | `uln_cb_pack.sv:302` | datapath | `seg_chain_unit` | killed | `a_out_beat_size` |
+| M23 | `uln_llr_scale.sv:247` | datapath | `rr_unit_l32` | survived, waived | proved equivalent by eqy |
 | M24 | `uln_dma_split.sv:94` | datapath | `dma_unit` | killed | `a_ar_page` |
 | M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
 | M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter_l32` | killed | `a_tag` |
-| M29 | `uln_term.sv:55` | datapath | `core_lanes32` | killed | iteration check |
+| M29 | `uln_term.sv:56` | datapath | `core_lanes32` | killed | iteration check |
 | M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter_l32` | killed | `a_lane_low` |
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit_l32` | killed | top column against the model |
 | M32 | `uln_harq_reader.sv:53` | control | `harq_unit_l32` | killed | bank columns against the model |
@@ -300,16 +327,16 @@ in `kills.tsv`.
 | M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit_l32` | killed | cycle watchdog |
 | M45 | `uln_enc_steps.sv:182` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
-| M46 | `uln_harq_lock.sv:206` | control | `fe_unit` | killed | `a_harq_entry_once` |
-| M47 | `uln_harq_lock.sv:227` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
+| M46 | `uln_harq_lock.sv:225` | control | `fe_unit` | killed | `a_harq_entry_once` |
+| M47 | `uln_harq_lock.sv:246` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
 | M48 | `uln_harq_pass.sv:220` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
 | M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | start against the loaded bank |
 | M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
-| M52 | `uln_chan_mem.sv:95` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
+| M52 | `uln_chan_mem.sv:138` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
 
-The split is 23 control rows and 24 datapath rows. By unit: `rtl/fe` 8,
-`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 10, `rtl/harq` 3 and
+The split is 25 control rows and 24 datapath rows. By unit: `rtl/fe` 9,
+`rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 11, `rtl/harq` 3 and
 `rtl/enc` 10.
 
 ## Run time
