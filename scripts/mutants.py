@@ -384,7 +384,6 @@ class Runner:
         self.wide = threading.Semaphore(1)
         # files each baseline read, set once its build and run are over
         self.inputs = {}
-        self.shared_inputs = None
         self.baseline_done = {}
         self.baseline_passed = {}
         self.tools = tool_versions() if shutil.which("strace") else None
@@ -412,6 +411,9 @@ class Runner:
             name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")
         }
         environment["TMPDIR"] = "/tmp"
+        # python opens a module's source only when it has no bytecode for it, and the baselines
+        # share one tree, so without this a model file is traced by whichever test compiled it first
+        environment["PYTHONDONTWRITEBYTECODE"] = "1"
         environment.update(self.cache)
         command = ["make", "--no-print-directory", f"JOBS={self.args.row_jobs}"] + goals
         if trace:
@@ -488,29 +490,31 @@ def add_shared(runner, tree):
     return True
 
 
+# the generated files name their output folder in their first line, so it is given relative to the
+# tree to keep the clone's location out of the rows' hash
 def prepare_shared(runner):
-    folder = os.path.abspath(os.path.join(WORK, "shared"))
+    tree = os.path.join(WORK, "base", "tree")
+    folder = os.path.relpath(os.path.join(WORK, "shared"), tree)
     log = os.path.join(WORK, "shared.log")
     if os.path.exists(log):
         os.remove(log)
     goals = [f"BUILD={folder}"] + [goal.replace("build/", folder + "/", 1) for goal in SHARED_GOALS]
-    tree = os.path.join(WORK, "base", "tree")
-    trace = os.path.abspath(os.path.join(WORK, "base", "shared.trace")) if runner.tools else None
-    runner.shared_ok = runner.command(goals, tree, log, BUILD_TIMEOUT, trace) == "ok"
-    if trace:
-        runner.shared_inputs = read_trace(trace, tree)
+    runner.shared_ok = runner.command(goals, tree, log, BUILD_TIMEOUT) == "ok"
     runner.shared_ready.set()
 
 
+# Only the recorded line is mutated. A text found on other lines is never taken from there, because
+# a repeated text such as a reset branch would then put the fault into another statement.
 def locate(lines, row):
-    # the recorded line, else the one other line with exactly the old text
     number = int(row["line"]) - 1
-    if number < len(lines) and lines[number].strip() == row["old"]:
-        return number, ""
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) == 1:
-        return matches[0], f"moved to line {matches[0] + 1}"
-    return None, "line gone"
+    if 0 <= number < len(lines) and lines[number].strip() == row["old"]:
+        return number, "", ""
+    found = [str(index + 1) for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not found:
+        return None, "line gone", "text not in the file"
+    where = f"line {found[0]}" if len(found) == 1 else f"lines {', '.join(found)}"
+    note = f"line {row['line']} does not hold the text, found at {where}, correct the line in {TABLE}"
+    return None, "wrong line", note
 
 
 def run_row(runner, row):
@@ -531,7 +535,7 @@ def run_row(runner, row):
             return {"row": row, "result": "killed", "note": kept[3], "seconds": 0, "record": True}
 
     def finish(result, note=""):
-        if result in ("killed", "not built", "line gone") and not args.keep:
+        if result in ("killed", "not built", "line gone", "wrong line") and not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
         if result == "killed" and args.baseline and runner.tools:
             digest_now = digest or row_digest(runner, row)
@@ -547,9 +551,9 @@ def run_row(runner, row):
         return finish("line gone", "file gone")
     with open(target) as handle:
         lines = handle.readlines()
-    index, note = locate(lines, row)
+    index, result, note = locate(lines, row)
     if index is None:
-        return finish("line gone", note)
+        return finish(result, note)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
@@ -640,6 +644,7 @@ def baseline(runner, test):
     if trace and result == "passed":
         runner.inputs[test] = read_trace(trace, tree) | read_trace(trace + ".run", tree)
         runner.baseline_passed[test] = True
+        write_inputs(os.path.join(folder, f"{test}.inputs"), test_files(runner, test))
     return {"test": test, "result": result, "seconds": round(time.time() - start)}
 
 
@@ -685,31 +690,50 @@ def tool_versions():
     return text
 
 
-def row_digest(runner, row):
-    runner.baseline_done[row["test"]].wait()
-    if not runner.baseline_passed.get(row["test"]):
+# the files hashed for every row of a test, or None while a part is missing
+def test_files(runner, test):
+    if not runner.baseline_passed.get(test):
         return None
-    files = set(runner.inputs[row["test"]]) | {row["file"]}
-    if row["test"] in SHARED_TESTS:
-        if runner.shared_inputs is None:
-            return None
-        files |= runner.shared_inputs
-    digest = hashlib.sha256(runner.tools.encode())
-    for name in COLUMNS:
-        digest.update(f"{name}={row[name]}\n".encode())
-    digest.update(f"build-{row['test']}\nrun-{row['test']} {FIRST_FAIL}\n".encode())
-    # the shared inputs are kept between runs, so make may not read their generators again
-    if row["test"] in SHARED_TESTS:
+    files = set(runner.inputs[test])
+    # the shared files are kept between runs and their generators run only when out of date, so
+    # the files themselves are hashed rather than what made them
+    if test in SHARED_TESTS:
         for relative in SHARED_PATHS:
             source = os.path.join(WORK, "shared", relative)
             found = [source] if os.path.isfile(source) else []
             for folder, _, names in os.walk(source):
                 found += [os.path.join(folder, name) for name in names]
             files |= set(found)
+    return files
+
+
+def input_name(path):
+    return os.path.relpath(path, WORK) if path.startswith(WORK) else path
+
+
+# one line per file, sha256sum style, so that the inputs of two runs can be compared with diff
+def write_inputs(path, files):
+    if files is None:
+        return
+    with open(path, "w") as handle:
+        for name in sorted(files):
+            with open(name, "rb") as source:
+                handle.write(f"{hashlib.sha256(source.read()).hexdigest()}  {input_name(name)}\n")
+
+
+def row_digest(runner, row):
+    runner.baseline_done[row["test"]].wait()
+    files = test_files(runner, row["test"])
+    if files is None:
+        return None
+    files = files | {row["file"]}
+    digest = hashlib.sha256(runner.tools.encode())
+    for name in COLUMNS:
+        digest.update(f"{name}={row[name]}\n".encode())
+    digest.update(f"build-{row['test']}\nrun-{row['test']} {FIRST_FAIL}\n".encode())
     for path in sorted(files):
         with open(path, "rb") as handle:
-            name = os.path.relpath(path, WORK) if path.startswith(WORK) else path
-            digest.update(name.encode() + b"\0" + handle.read() + b"\0")
+            digest.update(input_name(path).encode() + b"\0" + handle.read() + b"\0")
     return digest.hexdigest()
 
 
@@ -800,9 +824,9 @@ def equivalence(row, jobs):
     # the unit's module with and without the fault, proved equal by eqy
     with open(row["file"]) as handle:
         lines = handle.readlines()
-    index, _ = locate(lines, row)
+    index, result, note = locate(lines, row)
     if index is None:
-        return "line gone"
+        return f"{result}, {note}"
     top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -876,6 +900,9 @@ def run(args):
         return 1
     waived = [row for row in read_table() if row["waiver"]]
     runner = Runner(args)
+    if args.digests and not (args.baseline and runner.tools):
+        print("mutants: --digests needs the baselines, strace and every tool version")
+        return 1
     shutil.rmtree(os.path.join(WORK, "base"), ignore_errors=True)
     os.makedirs(os.path.join(WORK, "base"))
     copy_tree(os.path.join(WORK, "base", "tree"))
@@ -893,11 +920,11 @@ def run(args):
     slots = Slots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row in rows:
-            if row["waiver"].startswith(EQUIVALENT) and args.baseline:
+            if row["waiver"].startswith(EQUIVALENT) and args.baseline and not args.digests:
                 jobs.append(pool.submit(slots.run, run_equivalence, runner, row))
         for test in sorted(tests, key=lambda test: -weight.get(test, 1)):
             jobs.append(pool.submit(slots.run, run_baseline, runner, test))
-        for row in ordered:
+        for row in ordered if not args.digests else []:
             jobs.append(pool.submit(slots.run, run_row, runner, row))
         try:
             for job in concurrent.futures.as_completed(jobs):
@@ -927,6 +954,10 @@ def run(args):
             runner.stop()
             raise
 
+    # the shared make runs in a thread of its own and would outlive the script
+    runner.shared_ready.wait()
+    if args.digests:
+        return write_digests(runner, rows, baselines)
     write_results(results)
     counts = {}
     kept = 0
@@ -968,6 +999,23 @@ def run(args):
         if outcome["result"] in ("not built", "line gone"):
             print(f"mutants: {row['id']} {outcome['result']}, remove it from {TABLE}")
             failed = True
+        if outcome["result"] == "wrong line":
+            print(f"mutants: {row['id']} {row['file']}: {outcome['note']}")
+            failed = True
+    return 1 if failed else 0
+
+
+def write_digests(runner, rows, baselines):
+    kills = read_kills()
+    failed = any(outcome["result"] != "passed" for outcome in baselines)
+    with open(os.path.join(WORK, "base", "digests.tsv"), "w") as handle:
+        for row in sorted(rows, key=lambda row: row["id"]):
+            digest = row_digest(runner, row)
+            kept = kills.get(row["id"])
+            state = "no digest" if digest is None else "record holds" if kept and kept[1] == digest else "would run"
+            failed = failed or digest is None
+            handle.write(f"{row['id']}\t{row['test']}\t{digest or '-'}\t{state}\n")
+            print(f"{row['id']:<5} {state:<12} {row['test']} {digest or ''}")
     return 1 if failed else 0
 
 
@@ -982,6 +1030,24 @@ def write_results(results):
                 f"{row['id']}\t{row['file']}\t{row['line']}\t{row['kind']}\t{row['test']}\t"
                 f"{result}\t{outcome['seconds']}\t{outcome['note']}\n"
             )
+
+
+# every row's line against the files, cheap enough to run before each mutant run
+def check(args):
+    rows = read_table()
+    bad = 0
+    for row in rows:
+        if not os.path.isfile(row["file"]):
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tfile gone")
+            bad += 1
+            continue
+        with open(row["file"]) as handle:
+            index, result, note = locate(handle.readlines(), row)
+        if index is None:
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{result}, {note}")
+            bad += 1
+    print(f"mutants check: {len(rows)} rows, {bad} with a line that does not hold their text")
+    return 1 if bad or not rows else 0
 
 
 def prune(args):
@@ -1021,8 +1087,12 @@ def main():
     run_parser.add_argument("--no-baseline", dest="baseline", action="store_false", help="skip baselines and proofs")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     run_parser.add_argument(
+        "--digests", action="store_true", help="run the baselines only and print the digest of every row"
+    )
+    run_parser.add_argument(
         "--all", dest="records", action="store_false", help=f"run every row, ignoring the kills kept in {KILLS}"
     )
+    sub.add_parser("check", help="check that the line of every row holds its old text")
     sub.add_parser("prune", help="drop rows that did not build or whose line is gone")
     equiv_parser = sub.add_parser("equiv", help="prove rows equivalent with eqy")
     equiv_parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -1040,6 +1110,8 @@ def main():
         return run(args)
     if args.command == "equiv":
         return equiv(args)
+    if args.command == "check":
+        return check(args)
     return prune(args)
 
 
