@@ -157,8 +157,10 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned offsets. Byte strobes are
-honoured on writes. Reads of undefined offsets return zero and writes to
-them are ignored, both with an OKAY response. Read-only fields ignore
+honoured on writes. Bits outside the fields listed for a register are
+reserved. They read as zero and writes to them are ignored. Write-only
+registers read as zero. Reads of undefined offsets return zero and writes
+to them are ignored, both with an OKAY response. Read-only fields ignore
 writes. A read and a write that arrive in the same cycle are served write
 first, so the read returns the written value.
 
@@ -249,7 +251,7 @@ first, so the read returns the written value.
      - COAL_TIMER
      - RW
      - 0
-     - timer threshold in cycles; 0 disables the timer trigger
+     - timer threshold in cycles [31:0]; 0 disables the timer trigger
    * - 0x0050
      - IRQ_PENDING
      - RO
