@@ -337,7 +337,7 @@ bare build or the build without retry.
      - Covers
    * - ``tb_regs``
      - 32
-     - Reset value of every register. Field masks of every RW register, bits that read as zero, RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset after every RW register was written.
+     - Reset value of every register. Field masks of every RW register, bits that read as zero, every register written with all ones and then all zeros and read back whole against the fields of the register table, write-only registers read zero before and after writes (both ABORT writes are refused on disabled rings), RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset after every RW register was written.
      - ``uln_tb_axil_chk`` (write and read together)
      - register access types
    * - ``tb_decode_one``

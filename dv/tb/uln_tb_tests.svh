@@ -167,6 +167,107 @@ class uln_tb_tests;
               "%s: read-only register changed from 0x%08h to 0x%08h", name, old_value, new_value));
   endtask
 
+  // fields as the register table gives them, bits high down to low
+  function automatic bit [31:0] field_bits(int high, int low);
+    return 32'((64'(1) << (high + 1)) - (64'(1) << low));
+  endfunction
+
+  // the whole word is compared, so a reserved bit that reads as one fails
+  task automatic ones_then_zeros(bit [15:0] addr, bit [31:0] after_ones, bit [31:0] after_zeros,
+                                 string name);
+    env.axil.write(addr, '1);
+    env.expect_addr(addr, after_ones, '1, {name, " after writing all ones"});
+    env.axil.write(addr, 0);
+    env.expect_addr(addr, after_zeros, '1, {name, " after writing all zeros"});
+  endtask
+
+  task automatic rw_reserved(bit [15:0] addr, bit [31:0] fields, bit [31:0] reset_value,
+                             string name);
+    ones_then_zeros(addr, fields, 0, name);
+    env.axil.write(addr, reset_value);
+  endtask
+
+  task automatic ro_reserved(bit [15:0] addr, bit [31:0] value, string name);
+    ones_then_zeros(addr, value, value, name);
+  endtask
+
+  task automatic wo_reserved(bit [15:0] addr, string name);
+    env.expect_addr(addr, 0, '1, {name, " before any write"});
+    ones_then_zeros(addr, 0, 0, name);
+  endtask
+
+  function automatic bit [15:0] ring_addr(int q, string field);
+    return 16'(uln_tb_ring_reg(q, hdr(field)));
+  endfunction
+
+  // CONTROL is cleared and the rings go first, and every register is back at zero or its reset
+  // value before the next one is written, so no ring is enabled together with CONTROL.ENABLE and
+  // the ABORT writes at the end are refused.
+  task automatic reserved_bits();
+    env.write_reg("ULN_REG_CONTROL", 0);
+
+    // ring pages
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      string ring = $sformatf("ring %0d ", q);
+      rw_reserved(ring_addr(q, "ULN_RING_BASE_LO"), field_bits(31, 6), 0, {ring, "BASE_LO"});
+      rw_reserved(ring_addr(q, "ULN_RING_BASE_HI"), field_bits(15, 0), 0, {ring, "BASE_HI"});
+      rw_reserved(ring_addr(q, "ULN_RING_SIZE"), field_bits(15, 0), 0, {ring, "SIZE"});
+      rw_reserved(ring_addr(q, "ULN_RING_PROD"), field_bits(15, 0), 0, {ring, "PROD"});
+      ro_reserved(ring_addr(q, "ULN_RING_CONS"), 0, {ring, "CONS"});
+      rw_reserved(ring_addr(q, "ULN_RING_CTRL"), field_bits(0, 0), 0, {ring, "CTRL"});
+      ro_reserved(ring_addr(q, "ULN_RING_STATUS"), 0, {ring, "STATUS"});
+      ro_reserved(ring_addr(q, "ULN_RING_SEQ"), 0, {ring, "SEQ"});
+    end
+
+    // completion page
+    rw_reserved(16'(hdr("ULN_REG_CPL_BASE_LO")), field_bits(31, 5), 0, "CPL_BASE_LO");
+    rw_reserved(16'(hdr("ULN_REG_CPL_BASE_HI")), field_bits(15, 0), 0, "CPL_BASE_HI");
+    rw_reserved(16'(hdr("ULN_REG_CPL_SIZE")), field_bits(15, 0), 0, "CPL_SIZE");
+    ro_reserved(16'(hdr("ULN_REG_CPL_PROD")), 0, "CPL_PROD");
+    rw_reserved(16'(hdr("ULN_REG_CPL_CONS")), field_bits(15, 0), 0, "CPL_CONS");
+    rw_reserved(16'(hdr("ULN_REG_CPL_CTRL")), field_bits(0, 0), 0, "CPL_CTRL");
+
+    // global page
+    ro_reserved(16'(hdr("ULN_REG_VERSION")), 32'h0001_0000, "VERSION");
+    ro_reserved(16'(hdr("ULN_REG_CAPABILITY")), env.capability(), "CAPABILITY");
+    rw_reserved(16'(hdr("ULN_REG_CONTROL")), field_bits(1, 0), 0, "CONTROL");
+    ro_reserved(16'(hdr("ULN_REG_STATUS")), field_bits(0, 0), "STATUS");
+    ro_reserved(16'(hdr("ULN_REG_GLOBAL_ERROR")), 0, "GLOBAL_ERROR");
+    rw_reserved(16'(hdr("ULN_REG_ARB_MODE")), field_bits(7, 0), 0, "ARB_MODE");
+    rw_reserved(16'(hdr("ULN_REG_ARB_WEIGHT_LO")), field_bits(31, 0), 32'h0101_0101,
+                "ARB_WEIGHT_LO");
+    rw_reserved(16'(hdr("ULN_REG_ARB_WEIGHT_HI")), field_bits(31, 0), 32'h0101_0101,
+                "ARB_WEIGHT_HI");
+    rw_reserved(16'(hdr("ULN_REG_OFFSET_BG1")), field_bits(4, 0) | field_bits(12, 8), 32'h0000_0302,
+                "OFFSET_BG1");
+    rw_reserved(16'(hdr("ULN_REG_OFFSET_BG2")), field_bits(4, 0) | field_bits(12, 8), 32'h0000_0203,
+                "OFFSET_BG2");
+    ro_reserved(16'(hdr("ULN_REG_ABORT_STATUS")), 0, "ABORT_STATUS");
+    ro_reserved(16'(hdr("ULN_REG_IRQ_STATUS")), 0, "IRQ_STATUS");
+    rw_reserved(16'(hdr("ULN_REG_IRQ_ENABLE")), field_bits(2, 0), 0, "IRQ_ENABLE");
+    rw_reserved(16'(hdr("ULN_REG_COAL_COUNT")), field_bits(15, 0), 1, "COAL_COUNT");
+    rw_reserved(16'(hdr("ULN_REG_COAL_TIMER")), field_bits(31, 0), 0, "COAL_TIMER");
+    ro_reserved(16'(hdr("ULN_REG_IRQ_PENDING")), 0, "IRQ_PENDING");
+    rw_reserved(16'(hdr("ULN_REG_HARQ_BASE_LO")), field_bits(31, 6), 0, "HARQ_BASE_LO");
+    rw_reserved(16'(hdr("ULN_REG_HARQ_BASE_HI")), field_bits(15, 0), 0, "HARQ_BASE_HI");
+    rw_reserved(16'(hdr("ULN_REG_HARQ_STRIDE")), field_bits(31, 6), 0, "HARQ_STRIDE");
+    ro_reserved(16'(hdr("ULN_REG_HARQ_INV_STATUS")), 0, "HARQ_INV_STATUS");
+    wo_reserved(16'(hdr("ULN_REG_HARQ_INV_CLEAR")), "HARQ_INV_CLEAR");
+    for (int i = 0; i < int'(hdr("ULN_HARQ_INV_ENTRIES")); i++)
+      ro_reserved(16'(uln_tb_harq_inv_entry_reg(i)), 0, $sformatf("HARQ_INV_ENTRY %0d", i));
+    for (int i = 0; i < int'(hdr("ULN_PENDING_ABORTS")); i++)
+      ro_reserved(16'(uln_tb_pending_abort_reg(i)), 0, $sformatf("PENDING_ABORT %0d", i));
+    env.check_reset_values("after all ones and all zeros");
+
+    // aborts of queue 7 and queue 0 on disabled rings
+    wo_reserved(16'(hdr("ULN_REG_ABORT")), "ABORT");
+    env.expect_reg("ULN_REG_ABORT_STATUS", hdr("ULN_ABORT_REFUSED"));
+    for (int i = 0; i < int'(hdr("ULN_PENDING_ABORTS")); i++)
+      env.expect_addr(16'(uln_tb_pending_abort_reg(i)), 0, '1, $sformatf("PENDING_ABORT %0d", i));
+    env.check(env.data_mem.bursts.size() == 0 && env.harq_mem.bursts.size() == 0,
+              "all ones and all zeros caused bursts on a master");
+  endtask
+
   task automatic test_regs();
     bit [31:0] value;
     bit [15:0] undefined[] = '{
@@ -245,6 +346,9 @@ class uln_tb_tests;
     env.expect_reg("ULN_REG_IRQ_STATUS", 0);
     env.write_reg("ULN_REG_HARQ_INV_CLEAR", 5);
     env.expect_reg("ULN_REG_HARQ_INV_STATUS", 0);
+
+    // reserved bits and write-only registers
+    reserved_bits();
 
     // byte strobes
     env.write_reg("ULN_REG_ARB_WEIGHT_LO", 32'h0403_0201);
