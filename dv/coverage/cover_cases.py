@@ -1,7 +1,6 @@
 import argparse
-import sys
 
-from dv.model import code, gen, job as jobmodel, params
+from dv.model import gen, job as jobmodel, params
 
 SEED = 5000
 CODED_LONG_G = 196_608
@@ -34,12 +33,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dv.coverage.cover_cases")
     parser.add_argument("--out", required=True)
     args = parser.parse_args(argv)
-    command = "python3 -m dv.coverage.cover_cases " + " ".join(argv if argv is not None else sys.argv[1:])
-    vs = gen.VectorSet(args.out, command, SEED, jobmodel.Registers())
-    code.layer_order(1)
-    code.layer_order(2)
-    build(vs)
-    vs.write()
+    gen.write_sets("dv.coverage.cover_cases", argv, args.out, SEED, [build])
 
 
 if __name__ == "__main__":

@@ -571,6 +571,17 @@ def build_tput(vs):
         harq_decode(vs, "fill.vec", dataclasses.replace(plain, harq=1, harq_first=1), llr, store)
 
 
+# the command line goes into the first line of every file written
+def write_sets(module, argv, out, seed, builders):
+    command = f"python3 -m {module} " + " ".join(argv if argv is not None else sys.argv[1:])
+    vs = VectorSet(out, command, seed, jobmodel.Registers())
+    code.layer_order(1)
+    code.layer_order(2)
+    for build in builders:
+        build(vs)
+    vs.write()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dv.model.gen")
     parser.add_argument("--set", choices=sorted(BASE_SEED), required=True)
@@ -578,13 +589,9 @@ def main(argv=None):
     parser.add_argument("--seed", type=int)
     args = parser.parse_args(argv)
     seed = args.seed if args.seed is not None else BASE_SEED[args.set]
-    command = "python3 -m dv.model.gen " + " ".join(argv if argv is not None else sys.argv[1:])
-    vs = VectorSet(args.out, command, seed, jobmodel.Registers())
-    code.layer_order(1)
-    code.layer_order(2)
-    {"cases": build_cases, "bulk": build_bulk, "harq": build_harq, "encode": build_encode,
-     "tput": build_tput}[args.set](vs)
-    vs.write()
+    builders = {"cases": build_cases, "bulk": build_bulk, "harq": build_harq, "encode": build_encode,
+                "tput": build_tput}
+    write_sets("dv.model.gen", argv, args.out, seed, [builders[args.set]])
 
 
 if __name__ == "__main__":

@@ -2,7 +2,6 @@ import argparse
 import contextlib
 import copy
 import dataclasses
-import sys
 from unittest import mock
 
 import numpy as np
@@ -578,13 +577,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dv.model.numerics_cases")
     parser.add_argument("--out", required=True)
     args = parser.parse_args(argv)
-    command = "python3 -m dv.model.numerics_cases " + " ".join(argv if argv is not None else sys.argv[1:])
-    vs = gen.VectorSet(args.out, command, SEED, jobmodel.Registers())
-    code.layer_order(1)
-    code.layer_order(2)
-    for build in SETS.values():
-        build(vs)
-    vs.write()
+    gen.write_sets("dv.model.numerics_cases", argv, args.out, SEED, SETS.values())
 
 
 if __name__ == "__main__":
