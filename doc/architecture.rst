@@ -462,7 +462,10 @@ clock of 2,222 ps (450 MHz). Every port is timed against a register in the
 SoC, and each side of a port gets 40 percent of the period, with a minimum
 delay of 5 percent (111 ps). Those registers are modelled by two virtual
 clocks whose latency is the insertion delay of a clock tree as deep as the
-block's own (320 ps at BC and 470 ps at WC for the 13-lane core). Inputs are
+block's own (320 ps at BC and 470 ps at WC for the 13-lane core). The
+latency is source latency, because the flow propagates every clock after the
+clock tree, the virtual ones included, and OpenSTA drops the network latency
+of a propagated clock that has no tree. Inputs are
 launched with the late latency for setup and the early one for hold, and
 outputs are captured with the late latency. The block clock carries the same
 470 ps while it is ideal, so figures before the clock tree keep the
@@ -513,8 +516,8 @@ wrapper ``uln_core_top`` at ``PNR_LANES`` lanes, 13 by default. Thirteen is
 the smallest lane count at which the per-edge sign RAM and the Q RAM hold
 more than 4,096 bits and are mapped to register-file macros. At 8 lanes
 both stay flip-flops and the core is larger, so the smallest core that
-keeps every RAM in a macro is placed. The flow runs on four threads
-(``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
+keeps every RAM in a macro is placed. The flow runs on one thread per
+processor (``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
 global placement off. The timing repairs after placement, after the clock
 tree and after global routing run as the flow sets them, on both corners.
 

@@ -1,7 +1,7 @@
 # place and route of one decoder core in the OpenROAD flow (asap7)
 
 PNR_LANES ?= 13
-PNR_THREADS ?= 4
+PNR_THREADS ?= $(NPROC)
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_NAME = uln_core_top_pnr$(PNR_LANES)
 
