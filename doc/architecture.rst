@@ -516,8 +516,8 @@ wrapper ``uln_core_top`` at ``PNR_LANES`` lanes, 13 by default. Thirteen is
 the smallest lane count at which the per-edge sign RAM and the Q RAM hold
 more than 4,096 bits and are mapped to register-file macros. At 8 lanes
 both stay flip-flops and the core is larger, so the smallest core that
-keeps every RAM in a macro is placed. The flow runs on one thread per
-processor (``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
+keeps every RAM in a macro is placed. The flow runs on four threads
+(``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
 global placement off. The timing repairs after placement, after the clock
 tree and after global routing run as the flow sets them, on both corners.
 

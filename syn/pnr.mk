@@ -1,14 +1,15 @@
 # place and route of one decoder core in the OpenROAD flow (asap7)
 
 PNR_LANES ?= 13
-PNR_THREADS ?= $(NPROC)
+# The memory of detailed routing grows with its thread count, and the 13-lane core on eight
+# threads runs into the cap below.
+PNR_THREADS ?= 4
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_NAME = uln_core_top_pnr$(PNR_LANES)
 
 # Every process of the flow is capped at 20 GB of address space, so that a runaway step cannot take
-# the whole 24 GB machine. The cap is set by detailed routing of the 13-lane core, which reached
-# 11.8 GB resident without a cap and was ended by a 10 GB one. Address space runs above the
-# resident figure, so the cap leaves room over that peak.
+# the whole 24 GB machine. Detailed routing is the largest step, and its address space runs above
+# its resident size.
 PNR_MEMORY_KB ?= 20971520
 
 # Timing-driven global placement is left off to save run time, because the core meets setup with
