@@ -560,16 +560,41 @@ the syndrome, CRC and retry flags against the model's values. At 13 lanes
 these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
 ``make pnr-rtl`` runs the same blocks on the RTL core.
 
-The layout figures in the README, and the gate-level results below, are
-from the 13-lane core of an older core RTL, without the registered bank
-writes, the candidate reads and the narrowed scheduler read queue. Its
-detailed routing has not finished, so the routed netlist has not been run
-(``make pnr-gate``).
+The current core RTL at 13 lanes is 49,094 cells from synthesis and 58,830
+after the repairs up to global routing. Its last run reached detailed
+routing on eight threads and was ended there by the memory cap, so the
+routed netlist has not been run (``make pnr-gate``). Time and peak resident
+memory of each stage of that run:
 
 .. list-table::
    :header-rows: 1
 
-   * - Run (13 lanes, core RTL of that layout)
+   * - Stage
+     - Time
+     - Peak memory
+   * - synthesis (``1_*``)
+     - 2 min 55 s
+     - 0.4 GB
+   * - floorplan, macro placement, taps and power grid (``2_*``)
+     - 2 min 8 s
+     - 0.5 GB
+   * - global placement, resizing and detailed placement (``3_*``)
+     - 12 min 25 s
+     - 0.9 GB
+   * - clock tree and its repairs (``4_1_cts``)
+     - 2 min 58 s
+     - 0.9 GB
+   * - global routing and its repairs (``5_1_grt``)
+     - 14 min 41 s
+     - 1.7 GB
+   * - detailed routing on eight threads (``5_2_route``), ended in the second iteration
+     - 31 min 19 s
+     - 20.5 GB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (13 lanes, current core RTL)
      - Result
      - Make target
    * - synthesized netlist, started from X
@@ -595,8 +620,33 @@ builds the macros a clock tree of their own, which reaches them later than
 the register tree, and the register-file macro models have a hold time of
 50 ps on every input against a clock-to-output of about 54 ps.
 
-The number of hold buffers with the current constraints is not measured,
-because no layout with them has finished.
+After global routing the 13-lane core holds 3,940 hold buffers (``make pnr``,
+counted by instance name in ``5_1_grt.odb``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold buffers
+   * - channel memory (fill and combine inputs)
+     - 1,747
+   * - check-message RAM macro pins
+     - 1,145
+   * - APP RAM macro pins
+     - 480
+   * - ports of ``uln_core_top``
+     - 245
+   * - drain
+     - 208
+   * - Q RAM macro pins
+     - 88
+   * - issue, sign RAM and info RAM
+     - 27
+
+The inputs still need buffers at WC, where the block's tree reaches the
+input registers about 420 to 590 ps after the clock edge but the SoC registers are
+launched with the BC latency of 320 ps, because one latency serves both
+corners.
 
 Performance
 -----------
