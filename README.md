@@ -112,13 +112,13 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Layout of one core at 13 lanes after global routing, WC and BC | 58,830 standard cells (49,094 from synthesis) and 19 macros, every net routed globally without overflow, worst setup slack +648.0 ps, worst hold slack -0.5 ps at one endpoint, TNS -0.5 ps. Detailed routing did not finish (see known issues), so the pass criteria are not checked | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
 | Gate-level test of the routed core, started from X | not run, because detailed routing has not finished | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
-| Line and branch coverage of the RTL, cover points | lines 97.3 %, branches 97.6 %, every unit at least 90 %, 142 of 142 cover points | 90 % per unit and in total, every cover point | `make coverage` |
-| Mutants (deliberate test bugs), 47 rows | 45 killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,191 of 1,224), branches 97.8 % (1,747 of 1,786), every unit at least 96.1 %, 142 of 142 cover points, 104 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
+| Mutants (deliberate test bugs), 49 rows | 47 killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
 | SymbiYosys proofs | 22 tasks of 17 proofs pass | all pass | `make formal` |
-| Unit, model and top-level tests, proofs counted under `make formal` | 111 passed, none failed | all pass | `make test` |
-| CI on a clean clone with an empty HOME | 2 processors (taskset, no standard input): passed in 75 min 44 s, 8,361 s user and 442 s system time, 15 of the 45 killed mutant rows reran because their kill records did not match. 6 processors: passed in 2,401 s, 11,578 s user and 717 s system time, every mutant row run | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| Unit, model and top-level tests, proofs counted under `make formal` | 124 passed, none failed | all pass | `make test` |
+| CI on a clean clone with an empty HOME and no standard input | 8 processors, every mutant row run: passed in 30 min 52 s, 11,736 s user and 744 s system time. 2 processors (taskset), an earlier tree with 111 tests: passed in 75 min 44 s, 8,361 s user and 442 s system time, 15 of its 45 killed mutant rows rerun because their kill records did not match | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
-The coverage, mutant, proof and test figures are those of the 6-processor
+The coverage, mutant, proof and test figures are those of the 8-processor
 `.ci/run`. No release is named. Release 1.0 needs `make synth` and
 `make pnr` to pass on the current RTL.
 
@@ -135,11 +135,13 @@ The coverage, mutant, proof and test figures are those of the 6-processor
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
 - A HARQ process released between the holder's last response and the issue of its record would pass the tests, because the ports do not show the issue and no test kills a holder there.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_probe.svh`, because the ports do not show what they check.
+- `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
+- slang rejects three testbench files that Verilator builds (a dynamic type outside a procedure in `uln_tb_cover.sv`, a use before declaration in `tb_encpath.sv`, a variable written by two processes in `tb_done_arb.sv`), because the lint runs slang on the RTL only.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes, so a change to any file of their hierarchy lengthens CI by that much.
-- `.ci/run` misses the half hour aimed at on 2 and on 6 processors, because its processor time spread over all processors exceeds half an hour.
+- `.ci/run` misses the half hour aimed at by a minute on 8 processors. The current tree has not been timed on 2 processors, so it is not shown there that every unchanged mutant row is taken from its kill record.
 - CI elaborates the 32-lane build only, because the 384-lane run takes over a quarter of an hour.
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).

@@ -273,22 +273,19 @@ that is the same statement, found from the change to the file.
 ## Results
 
 Every row below was killed by a check, an assertion or the cycle watchdog of
-its test, except the two waived rows, which survive as expected. M10 and M13
-were run one at a time with `scripts/mutants.py run --only`, each beside the
-baseline of its test, and have no record yet. Every other row was last run
-with `scripts/mutants.py run --all`, in two runs side by side: the rows of
-`seg_chain_unit` and `encpath_unit` in one, the other rows in the other. The
-baselines of all twelve tests passed. The records in `kills.tsv` were written
-with the earlier line numbers and without the model sources in the hash of
-the tests that run a generator, so those rows run again until the records are
-renewed with `make mutants-all`.
+its test, except the two waived rows, which survive as expected. The table
+was last run by `make mutants` inside a clean-clone `.ci/run` on 8
+processors, where no record matched, so every row ran and each kill was
+recorded; that run's `kills.tsv` is the committed one. The baselines of all
+twelve tests passed, and the proofs of M23 and M39 were taken from
+`proofs.tsv`.
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
 | M01 | `uln_dma_rd.sv:186` | control | `dma_unit` | killed | `a_outstanding_limit` |
 | M02 | `uln_regs.sv:292` | control | `fe_unit` | killed | IRQ_STATUS check |
 | M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
-| M04 | `uln_term.sv:41` | control | `core_lanes32` | killed | iteration check |
+| M04 | `uln_term.sv:42` | control | `core_lanes32` | killed | iteration check |
 | M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu_l32` | killed | worked example minima check |
 | M06 | `uln_rr_accum.sv:91` | control | `rr_unit_l32` | killed | `a_done_top` |
 | M07 | `uln_job_table.sv:384` | datapath | `fe_unit` | killed | kill of a job not named |
@@ -311,7 +308,7 @@ renewed with `make mutants-all`.
 | M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
 | M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter_l32` | killed | `a_tag` |
-| M29 | `uln_term.sv:56` | datapath | `core_lanes32` | killed | iteration check |
+| M29 | `uln_term.sv:57` | datapath | `core_lanes32` | killed | iteration check |
 | M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter_l32` | killed | `a_lane_low` |
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit_l32` | killed | top column against the model |
 | M32 | `uln_harq_reader.sv:53` | control | `harq_unit_l32` | killed | bank columns against the model |
@@ -333,7 +330,7 @@ renewed with `make mutants-all`.
 | M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
 | M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | start against the loaded bank |
 | M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
-| M52 | `uln_chan_mem.sv:138` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
+| M52 | `uln_chan_mem.sv:139` | control | `chan_mem_unit_l32` | killed | fill read columns against the reference |
 
 The split is 25 control rows and 24 datapath rows. By unit: `rtl/fe` 9,
 `rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 11, `rtl/harq` 3 and
