@@ -141,7 +141,7 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes, so a change to any file of their hierarchy lengthens CI by that much.
-- `.ci/run` misses the half hour aimed at by a minute on 8 processors. The current tree has not been timed on 2 processors, so it is not shown there that every unchanged mutant row is taken from its kill record.
+- `.ci/run` misses the half hour aimed at by a minute on 8 processors, and the current tree has not been timed on 2 processors. On a clean clone pinned to 2 processors, `scripts/mutants.py run --digests` found the record of every killed row valid, so a 2-processor run takes all 47 from their records.
 - CI elaborates the 32-lane build only, because the 384-lane run takes over a quarter of an hour.
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
