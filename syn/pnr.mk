@@ -14,8 +14,13 @@ PNR_MEMORY_KB ?= 20971520
 
 # Timing-driven global placement is left off to save run time, because the core meets setup with
 # several hundred picoseconds to spare before placement. The later timing repairs still run.
+# The flow repairs hold for the last time after global routing, against estimated wire loads, and
+# the legalization and detailed routing after it move hold slack by a few picoseconds either way.
+# Hold is therefore repaired to a margin of 10 ps at the clock tree and at global routing, so that
+# the routed result keeps hold slack at or above zero.
+PNR_HOLD_MARGIN ?= 10
 PNR_VARS = DESIGN_NAME=uln_core_top DESIGN_NICKNAME=$(PNR_NAME) ULN_LANES=$(PNR_LANES) \
-	GPL_TIMING_DRIVEN=0
+	GPL_TIMING_DRIVEN=0 HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN)
 
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(PNR_THREADS) \
 	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
