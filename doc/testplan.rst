@@ -35,7 +35,7 @@ Testbench
      - ``dv/tb/uln_tb_env.svh``
      - rings, descriptor posting, completion service, result checks
    * - tests
-     - ``dv/tb/uln_tb_tests.svh``
+     - ``dv/tb/uln_tb_tests*.svh``
      - the test sequences below
    * - protocol checkers
      - ``dv/tb/uln_tb_axi_chk.sv``, ``uln_tb_axil_chk.sv``, ``uln_tb_bind.sv``
@@ -179,8 +179,8 @@ responses, a write response only after both address and data were taken, read
 data only after an address, and ``awready``, ``wready``, ``arready``,
 ``bvalid``, ``rvalid`` and ``irq`` low at every edge where ``rst_n`` is low
 and was already low at the edge before. Accesses may be taken again in the
-first cycle with ``rst_n`` high.
-When ``rtl/chk/uln_axi_chk.sv`` is present it is bound on both masters as well.
+first cycle with ``rst_n`` high. The design's own AXI checker,
+``rtl/chk/uln_axi_chk.sv``, is bound on both masters as well.
 
 Probe
 -----
@@ -199,7 +199,7 @@ are not part of it.
      - Used by
    * - core view
      - per core, the start handshake with its slot and block, the result valid with its slot, block and dropped flag, ``start_ready``, the core state (decoding or not), the retry attempt and slot, and the sequencer's state of the core's two banks
-     - ``tb_cores_order``, ``tb_cores_retry``, ``tb_cores_kill``, ``tb_cores_reset``, ``tb_cores_queues``, ``tb_cores_full``
+     - ``tb_throughput``, ``tb_throughput_harq``, ``tb_cores_order``, ``tb_cores_retry``, ``tb_cores_kill``, ``tb_cores_reset``, ``tb_cores_queues``, ``tb_cores_full``
    * - fill view
      - the fill command handshake with its LLR address, core, bank and slot, the input path's done and the bank hand-over
      - ``tb_cores_kill``, ``tb_fill_harq``
@@ -337,14 +337,14 @@ bare build or the build without retry.
      - Covers
    * - ``tb_regs``
      - 32
-     - Reset value of every register. Field masks of every RW register, bits that read as zero, every register written with all ones and then all zeros and read back whole against the fields of the register table, write-only registers read zero before and after writes (both ABORT writes are refused on disabled rings), RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset after every RW register was written.
+     - Reset value of every register. Field masks of every RW register, bits that read as zero, every register written with all ones and then all zeros and read back whole against the fields of the register table, write-only registers read zero before and after writes (both ABORT writes are refused on disabled rings), RO registers ignore writes, W1C bits stay clear, byte strobes, undefined offsets read zero and ignore writes, a write and a read presented together return the written value, QUIESCE with no job, and a second reset with CONTROL, IRQ_ENABLE, OFFSET_BG2, COAL_TIMER and both ARB_WEIGHT registers off their reset values.
      - ``uln_tb_axil_chk`` (write and read together)
      - register access types
    * - ``tb_decode_one``
      - 32
      - One decode job end to end, then CONS, SEQ, CPL_PROD, IRQ_PENDING, IRQ_STATUS, STATUS.IDLE, and ``irq`` against IRQ_ENABLE.
      -
-     - first landing
+     - one job end to end
    * - ``tb_arbitration``
      - 32
      - Jobs posted on several rings with fetch disabled, then enabled. The descriptor reads must follow strict order, weighted round robin with weights 3, 1, 2, 0 (as 1) and 4, and two strict queues over weighted ones.
@@ -352,7 +352,7 @@ bare build or the build without retry.
      - arbitration rule
    * - ``tb_backpressure``
      - 32
-     - Every job of the case, bulk and bulk-encode sets over all eight rings of 8 entries (ring wrap), random ready at 60 percent on every channel, latency 1 to 48, interleaved read beats, reserved descriptor bits and address bits 63 to 48 set at random on half the jobs.
+     - Every job of the case, bulk and bulk-encode sets except HARQ combining jobs, shuffled over all eight rings of 8 entries (ring wrap), with random ready at 60 percent on every channel of the data master, latency 1 to 48 and interleaved read beats, which must occur. Reserved descriptor bits and address bits 63 to 48 are set at random on half the jobs.
      - ``c_r_interleaved``, ``c_r_out_of_order``, ``c_ring_wrap``, ``c_set*``, ``uln_tb_axi_chk`` (W before AW)
      - R10 (early-termination counts on noisy vectors)
    * - ``tb_bus_error_fetch``
@@ -377,7 +377,7 @@ bare build or the build without retry.
      - R5, R1 (abort)
    * - ``tb_abort_race``
      - 32
-     - 24 aborts swept in 8-cycle steps across a job's completion write. Killed or pending aborts must give status aborted, refused ones a model result, and no job gets two records.
+     - 24 aborts swept in 8-cycle steps across a job's completion write. Killed or pending aborts must give status aborted, refused ones a model result, and no job gets two records. The sweep must see at least one killed and one refused abort.
      - ``c_abort_killed``, ``c_abort_refused_committed``
      - R5 (abort at the commit point)
    * - ``tb_abort_error_cycle``
@@ -552,7 +552,7 @@ bare build or the build without retry.
      - an error fails only its own job, read and write errors of one slot in one cycle
    * - ``tb_throughput``
      - 384
-     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. A core below 2.5 bits per clock fails the test.
+     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and again for each core between its block starts (probe). Information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. The test fails when either figure of a core is below 2.5 bits per clock.
      -
      - R8, throughput target
    * - ``tb_cores_order``
@@ -572,7 +572,7 @@ bare build or the build without retry.
      - kill with blocks in every bank and on both cores
    * - ``tb_cores_reset``
      - 384
-     - Reset after both cores have decoded at once for 100 cycles, with random ready and latency on the data master. Both memory ports must drop their bursts, both cores must be idle with free banks, the registers must hold their reset values and no burst may follow for 500 cycles. The multi-block jobs then decode cleanly.
+     - Reset after both cores have decoded at once for 100 cycles, with random ready and latency on the data master. The data master's memory model must hold no open burst, both cores must be idle with free banks, the registers must hold their reset values and no burst may follow for 500 cycles. The multi-block jobs then decode cleanly.
      -
      - reset with both cores decoding
    * - ``tb_cores_queues``
@@ -617,7 +617,7 @@ bare build or the build without retry.
      - HARQ corner cases
    * - ``tb_harq_lock``
      - 32
-     - With HARQ write responses 3,000 to 4,000 cycles late, a first transmission and its combining job in one ring, and again in two rings, each with a job on another process in a third ring. The combining job's first read must come after the response of every earlier write to the process, and after every line of its blocks was written, and the other job's first HARQ write must come before that read.
+     - With HARQ write responses 3,000 to 4,000 cycles late, a first transmission and its combining job in one ring, and again in two rings, each with a job on another process in another ring. The combining job's first read must come after the response of every earlier write to the process, and after every line of its blocks was written, and the other job's first HARQ write must come before that read.
      - ``c_harq_held_other_passes``
      - HARQ ownership, ordering of two jobs on one process
    * - ``tb_harq_abort``
@@ -881,7 +881,7 @@ again.
    * - Test
      - Stimulus and checks
    * - ``core_lanes32``
-     - The blocks of ``lanes32.blk`` on a 32-lane core, against the model's hard decisions, iteration counts and flags, with a kill of block 5 and of block 20 at its start and results held back 500 cycles.
+     - The blocks of ``lanes32.blk`` on a 32-lane core, against the model's hard decisions, iteration counts and flags, with a killed copy of block 5, a copy of block 20 killed at its start, and results held back 500 cycles.
    * - ``core_bg1_z384``
      - The blocks of ``large.blk`` on a 384-lane core, then the first one again at 8 iterations without early termination for the cycle count.
    * - ``chan_mem_unit``
