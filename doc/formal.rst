@@ -18,9 +18,12 @@ holds for every trace of the stated number of cycles from reset.
 Results
 -------
 
-A time is the wall-clock time of every task of the proof on a shared
-machine, and grows with its load. Sizes not listed are the module defaults.
-The front-end proofs must be run again after any change in ``rtl/fe``.
+Every row is checked by ``make formal``, which writes the verdict and
+wall-clock time of each task to its ``.result`` file. The times in the
+table come from one such run. They are not renewed with every change of
+the RTL and grow with the machine's load, so they give the order of each
+proof's run time only. Sizes not listed are the module
+defaults.
 
 .. list-table::
    :header-rows: 1
@@ -258,10 +261,10 @@ fetch harness returns each descriptor with its read address in the TAG field
 and zero elsewhere, which lets the entry check follow the data. The
 simulation twin pairs each read response with its request address instead.
 
-When it was written, each proof was run against a copy of the RTL with one
-fault seeded in the checked logic, and failed there. ``make formal`` does
-not repeat these runs. ``formal_harq_pass`` fails on a plain 8-bit add in place of
-the saturating combine, and on ``sat_add_soft`` clamping negative sums at
+Each proof has been run once against a copy of the RTL with one fault
+seeded in the checked logic, and failed there. No make target repeats these
+runs. ``formal_harq_pass`` fails on a plain 8-bit add in place of the
+saturating combine, and on ``sat_add_soft`` clamping negative sums at
 -128 instead of -127. ``formal_llr_scale`` fails with a trace on -128 read
 as magnitude 0. On a clip that lets 32 through and on a negative LLR built
 from a magnitude with its top bit set, it ends as a failed induction at
@@ -314,12 +317,10 @@ HARQ lock run time
 ------------------
 
 ``formal_harq_lock`` runs pdr on the lock and the job table with JOB_SLOTS 2,
-2 table entries and 2-bit process numbers. It takes 33 to 57 s alone, but
-up to 776 s on a loaded machine, most of it in pdr, so a two-minute limit
-would fail it more often than not. The smaller and other forms of the proof
-are no faster. With 1-bit process numbers the proof still states every
-property (two processes, two table entries), but pdr does not close on it
-reliably within 400 s. K-induction with smtbmc yices ends undecided at
-depth 12. The one-job and the dispatch properties proved on their own take
-no less time than the three together. The proof therefore keeps its size
-and engine, and its test has the 30-minute limit of the long proofs.
+2 table entries and 2-bit process numbers. Its pdr run time varies by an
+order of magnitude between identical runs and grows with the machine's
+load, so a two-minute limit would fail it more often than not. Its test
+therefore has the 30-minute limit of the long proofs. The proof keeps its
+size and engine, because pdr does not close reliably on 1-bit process
+numbers, k-induction with smtbmc yices ends undecided, and the properties
+proved one at a time take no less time than the three together.
