@@ -520,6 +520,9 @@ keeps every RAM in a macro is placed. The flow runs on four threads
 (``PNR_THREADS``) under a 20 GB virtual memory cap, with timing-driven
 global placement off. The timing repairs after placement, after the clock
 tree and after global routing run as the flow sets them, on both corners.
+Hold is repaired to a margin of 10 ps (``PNR_HOLD_MARGIN``) at the clock
+tree and at global routing, because no repair follows detailed routing and
+the routed wires move hold slack by a few picoseconds.
 
 After the flow, ``syn/report_pnr.tcl`` reads the final database with the
 flow's extracted parasitics and propagated clocks, and
@@ -560,11 +563,14 @@ the syndrome, CRC and retry flags against the model's values. At 13 lanes
 these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
 ``make pnr-rtl`` runs the same blocks on the RTL core.
 
-The current core RTL at 13 lanes is 49,094 cells from synthesis and 58,830
-after the repairs up to global routing. Its last run reached detailed
-routing on eight threads and was ended there by the memory cap, so the
-routed netlist has not been run (``make pnr-gate``). Time and peak resident
-memory of each stage of that run:
+``make pnr`` gives the current core RTL at 13 lanes as 49,094 cells from
+synthesis and 58,830 after the repairs up to global routing. These figures,
+the stage times below and the hold buffers under Hold were measured on
+eight flow threads and without the 10 ps hold margin, so they describe the
+flow settings before the current ones. On eight threads detailed routing
+reaches the memory cap in its second iteration. No routed netlist exists
+yet, so ``make pnr-gate`` has not been run. Time and peak resident memory
+of each stage:
 
 .. list-table::
    :header-rows: 1
@@ -620,8 +626,9 @@ builds the macros a clock tree of their own, which reaches them later than
 the register tree, and the register-file macro models have a hold time of
 50 ps on every input against a clock-to-output of about 54 ps.
 
-After global routing the 13-lane core holds 3,940 hold buffers (``make pnr``,
-counted by instance name in ``5_1_grt.odb``):
+After global routing the 13-lane core holds 3,940 hold buffers (``make pnr``
+without the 10 ps hold margin, counted by instance name in
+``5_1_grt.odb``):
 
 .. list-table::
    :header-rows: 1
@@ -963,9 +970,10 @@ lanes and 56 at 384. Every other field that holds a shift, rotation or
 fill bound is as wide as ``LANES`` needs, and so are the unload's rotation
 table and bit count. At 13 lanes the core is 49,094 cells, with a worst
 slack of +906.8 ps after pre-placement buffering
-(``make synth-core SYN_CORE_LANES=13``). The code tables of the scheduler do
-not depend on ``LANES`` and keep it above the 40,000 cells at which a block
-is placed whole.
+(``make synth-core SYN_CORE_LANES=13``), whose report also gives the cells
+of each block in the table below. The code tables of the scheduler do not
+depend on ``LANES`` and keep the core above the 40,000 cells at which a
+block is placed whole.
 
 .. list-table::
    :header-rows: 1
