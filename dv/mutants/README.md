@@ -125,7 +125,7 @@ build-<test>` and then runs `make run-<test> UNIT_PLUSARGS=+first_fail`. Every
 unit testbench used by the table reads `+first_fail` and ends with `$fatal` at
 its first failed check, except the one of `dma_unit`, whose checks end the
 simulation with `$fatal` in every run. Without the plusarg the testbenches
-count every failed check and report at the end as before. Verilator stops a
+count every failed check and report at the end. Verilator stops a
 simulation at its first failed assertion, because its error limit is left at
 the default of one. The builds
 that contain a 384-lane model are compiled one at a time across all rows.
@@ -225,8 +225,10 @@ hash runs `make mutants` before committing and commits the rewritten
 `kills.tsv` with the change, because the records that a CI run writes are
 not kept.
 
-The summary line counts the rows run and the rows taken from records
-separately, for example `mutants: 49 rows, 2 run (2 killed), 45 from records
+A run in which every record holds builds and runs only the twelve
+baselines and the two waived rows, and reads the eqy proofs from
+`proofs.tsv`. The summary line counts the rows run and the rows taken from
+records separately, for example `mutants: 49 rows, 2 run (2 killed), 45 from records
 (killed), 2 waived`. A row taken from its record prints `killed, record` with
 the recorded verdict, and `results.tsv` marks it `killed (record)`.
 
@@ -246,9 +248,9 @@ unchanged, and otherwise runs eqy again and rewrites the row. An edit
 elsewhere in the unit does not touch the proof, because eqy elaborates only
 the mutated module's hierarchy.
 
-The records of M23 and M39 hold the current hash, but their proofs ran when
-the hash still covered every source of the unit. The files of their
-hierarchies have not changed since those proofs.
+The proofs of M23 and M39 were run with a hash over every source of their
+unit and are recorded with the present hash of their hierarchies, whose
+files have not changed since.
 
 ## Waivers
 
@@ -273,12 +275,11 @@ that is the same statement, found from the change to the file.
 ## Results
 
 Every row below was killed by a check, an assertion or the cycle watchdog of
-its test, except the two waived rows, which survive as expected. The table
-was last run by `make mutants` inside a clean-clone `.ci/run` on 8
-processors, where no record matched, so every row ran and each kill was
-recorded; that run's `kills.tsv` is the committed one. The baselines of all
-twelve tests passed, and the proofs of M23 and M39 were taken from
-`proofs.tsv`.
+its test, except the two waived rows, which survive as expected. The results
+are those of `make mutants` in the 8-processor `.ci/run` of the README's
+sign-off table, in which every row ran. Its kill records are the committed
+`kills.tsv`. The baselines of all twelve tests passed, and the proofs of M23
+and M39 were taken from `proofs.tsv`.
 
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
@@ -335,18 +336,3 @@ twelve tests passed, and the proofs of M23 and M39 were taken from
 The split is 25 control rows and 24 datapath rows. By unit: `rtl/fe` 9,
 `rtl/dma` 2, `rtl/seg` 10, `rtl/rr` 4, `rtl/core` 11, `rtl/harq` 3 and
 `rtl/enc` 10.
-
-## Run time
-
-The figures below were measured on a shared 8-processor machine under other
-load, with a ccache kept from earlier runs. Processor time is user plus system
-time of the whole command.
-
-| Command | Rows | Processor time | Wall time |
-|---|---|---|---|
-| `make mutants-all` with `--only` for the 36 rows of the 32-lane tests, 4 rows at a time, one compile job per row | 36 run, 2 of them line gone | 3,923 s | 1,867 s |
-| `scripts/mutants.py run --all` on the 13 rows of `seg_chain_unit` and `encpath_unit`, 2 rows at a time, beside the run above | 13 run | 1,422 s | 1,306 s |
-| `make mutants`, `MUTANTS_JOBS=4` | 2 run (the waived rows), 45 from records | 664 s | 190 s |
-
-The run from records is taken up by the twelve baselines, the two waived rows
-and the eqy proofs read from `proofs.tsv`.
