@@ -493,12 +493,18 @@ decides the completion status. Such a job transfers no data.
 1. OPCODE is neither 1 nor 2: descriptor error.
 2. It asks for a feature left out of the build (encode without the encoder,
    HARQ without the combiner, RETRY without retry): unsupported.
-3. Descriptor error when any of these holds: TBS is 0, not a multiple of 8,
-   or gives more than 152 blocks; QM is not 1, 2, 4, 6 or 8; MAX_ITER is 0;
-   G is 0 or not a multiple of QM (LAYERS-1 + 1); G / (QM (LAYERS-1 + 1)) is
-   below C, which would give a block E_r = 0; some E_r is 2^20 or more;
-   Zc is above ``LANES``; LBRM is set with TBS_LBRM 0; Ncb is K - 2 Zc or
-   less; HARQ is set and C S exceeds HARQ_STRIDE.
+3. Descriptor error when any of these holds:
+
+   * TBS is 0, not a multiple of 8, or gives more than 152 blocks.
+   * QM is not 1, 2, 4, 6 or 8.
+   * MAX_ITER is 0.
+   * G is 0 or not a multiple of QM (LAYERS-1 + 1).
+   * G / (QM (LAYERS-1 + 1)) is below C, which would give a block E_r = 0.
+   * Some E_r is 2^20 or more.
+   * Zc is above ``LANES``.
+   * LBRM is set with TBS_LBRM 0.
+   * Ncb is K - 2 Zc or less.
+   * HARQ is set and C S exceeds HARQ_STRIDE.
 
 Ncb can only fall to K - 2 Zc or below through LBRM. The rule keeps the
 whole filler range, which ends at circular-buffer position K - 2 Zc, inside
