@@ -80,7 +80,7 @@ Icarus Verilog.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on each build with one option left out |
 | `make elab` | Yosys reads the 32-lane build and refuses latches, loops, undriven and multiply driven nets (`ELAB_LANES=384` for the full size) |
-| `make test` | every unit, top-level and model test and the short proofs, ending with `N passed, N failed` |
+| `make test` | every unit, top-level and model test and the proofs registered as tests, ending with `N passed, N failed` |
 | `make run-<test>` | one test, for example `make run-tb_throughput` |
 | `make formal` | every SymbiYosys proof |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) against its test, a row whose inputs match its kill record taken from the record |
@@ -89,6 +89,7 @@ Icarus Verilog.
 | `make synth` | the full default build on ASAP7 at `SYN_LANES` lanes (384 by default), the core and the top without cores synthesized on their own, buffered and linked in OpenSTA |
 | `make pnr` | place and route of one decoder core at `PNR_LANES` lanes, then the pass criteria |
 | `make pnr-gate` | the gate-level core test in Icarus on the routed netlist of `make pnr` |
+| `make pnr-gate-synth`, `make pnr-rtl` | the same test on the synthesized netlist of `make pnr`, and in Verilator on the RTL core at `PNR_LANES` lanes |
 
 The synthesis, layout and error-rate targets run outside CI. `make pnr`
 places and routes one decoder core (`uln_core_top`) at 13 lanes, the
