@@ -897,7 +897,8 @@ Other unit tests
 ----------------
 
 These benches and checks also run under ``make test``, each with
-``make run-<test>``. Their expected values come from the bit-true model, a
+``make run-<test>``. The proofs that ``make test`` runs (``formal_*``) are
+listed in the formal chapter. Their expected values come from the bit-true model, a
 reference in the bench written from the numerics chapter, or a fresh run of
 a generator.
 
