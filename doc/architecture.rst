@@ -972,8 +972,8 @@ table and bit count. At 13 lanes the core is 49,094 cells, with a worst
 slack of +906.8 ps after pre-placement buffering
 (``make synth-core SYN_CORE_LANES=13``), whose report also gives the cells
 of each block in the table below. The code tables of the scheduler do not
-depend on ``LANES`` and keep the core above the 40,000 cells at which a
-block is placed whole.
+depend on ``LANES`` and keep the core above the specification's 40,000
+cells, up to which a block is placed whole.
 
 .. list-table::
    :header-rows: 1

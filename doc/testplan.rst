@@ -552,7 +552,7 @@ bare build or the build without retry.
      - an error fails only its own job, read and write errors of one slot in one cycle
    * - ``tb_throughput``
      - 384
-     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and again for each core between its block starts (probe). Information bits per clock per core are printed against the 2.5 target, with the number of layers the block activates. The jobs are checked against the model. The test fails when either figure of a core is below 2.5 bits per clock.
+     - Eight BG1 Zc 384 blocks at 8 iterations without early termination, posted together. Cycles per block are taken between record responses once every core is busy, and again for each core between its block starts (probe). Information bits per clock per core are printed against the specification's 2.5, with the number of layers the block activates. The jobs are checked against the model. The test fails when either figure of a core is below 2.5 bits per clock.
      -
      - R8, throughput target
    * - ``tb_cores_order``
@@ -592,7 +592,7 @@ bare build or the build without retry.
      - random jobs with HARQ on two cores
    * - ``tb_throughput_harq``
      - 384
-     - The measurement of ``tb_throughput`` on ``throughput_harq.vec``, the same block as a HARQ first transmission, with each of the eight jobs on its own process. Every core must reach 2.5 information bits per clock. Every soft buffer is compared with the model's after its job and again after the last job, and the HARQ master must see writes and no read.
+     - The measurement of ``tb_throughput`` on ``throughput_harq.vec``, the same block as a HARQ first transmission, with each of the eight jobs on its own process. Every core must reach the specification's 2.5 information bits per clock. Every soft buffer is compared with the model's after its job and again after the last job, and the HARQ master must see writes and no read.
      -
      - R8 with HARQ, combining pass beside the cores
    * - ``tb_fill_harq``
