@@ -193,8 +193,8 @@ outstanding on each master.
 
 Kill is registered inside the data mover, so a burst granted in the cycle a
 kill rises is still issued. Bursts of a killed slot that are not yet issued
-are skipped: reads deliver zero bytes with the error flag set, writes take
-their data and drop it. Descriptor fetches and completion records are never
+are skipped. Reads deliver zero bytes with the error flag set, and writes
+take their data and drop it. Descriptor fetches and completion records are never
 skipped, because they belong to the front end rather than to a job.
 
 Input path
@@ -415,7 +415,7 @@ the attempt, and from the APP memory after that, so the APP memory is never
 cleared. The shifter rotates by the difference between the layer's shift and
 the column's stored rotation, held in a per-column register. Raw shift
 coefficients are reduced modulo Zc in the read pipeline, one edge per
-cycle, with Zc written as a times 2 to the j: the coefficient is split at
+cycle. With Zc written as a times 2 to the j, the coefficient is split at
 bit j and its upper part is reduced modulo a by restoring subtraction, one
 multiple of a per stage. The scheduler's read queue keeps only what this
 pipeline works out (the shift difference, the rotation and the fill
