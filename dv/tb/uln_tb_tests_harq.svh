@@ -178,7 +178,7 @@
     env.post(make_job(small_vector(), 0, "without HARQ"));
     env.drain(400_000, "HARQ combining");
 
-    // the same pairs again on other processes, the second one queued on another ring
+    // the same pairs again on other processes, both on one ring
     env.post(harq_job(same[0], 3, 101, "first, rv 0, process 101"));
     env.post(harq_job(same[1], 3, 101, "combined, rv 0, process 101"));
     env.drain(400_000, "HARQ combining on process 101");
