@@ -34,28 +34,21 @@ module chan_mem_cores
 );
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
-    uln_chan_fill_if #(.LANES(LANES)) fill ();
-    uln_chan_fill_if #(.LANES(LANES)) comb ();
+    uln_chan_fill_if #(.LANES(LANES)) load[PORTS] ();
 
-    assign fill.core = port_core[FILL];
-    assign fill.rd_en = port_rd_en[FILL];
-    assign fill.rd_bank = port_rd_bank[FILL];
-    assign fill.rd_col = port_rd_col[FILL];
-    assign fill.wr_en = port_wr_en[FILL];
-    assign fill.wr_bank = port_wr_bank[FILL];
-    assign fill.wr_col = port_wr_col[FILL];
-    assign fill.wr_data = port_wr_data[FILL];
-    assign fill_rd_data[core] = fill.rd_data;
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      assign load[port].core = port_core[port];
+      assign load[port].rd_en = port_rd_en[port];
+      assign load[port].rd_bank = port_rd_bank[port];
+      assign load[port].rd_col = port_rd_col[port];
+      assign load[port].wr_en = port_wr_en[port];
+      assign load[port].wr_bank = port_wr_bank[port];
+      assign load[port].wr_col = port_wr_col[port];
+      assign load[port].wr_data = port_wr_data[port];
+    end
 
-    assign comb.core = port_core[COMB];
-    assign comb.rd_en = port_rd_en[COMB];
-    assign comb.rd_bank = port_rd_bank[COMB];
-    assign comb.rd_col = port_rd_col[COMB];
-    assign comb.wr_en = port_wr_en[COMB];
-    assign comb.wr_bank = port_wr_bank[COMB];
-    assign comb.wr_col = port_wr_col[COMB];
-    assign comb.wr_data = port_wr_data[COMB];
-    assign comb_rd_data[core] = comb.rd_data;
+    assign fill_rd_data[core] = load[FILL].rd_data;
+    assign comb_rd_data[core] = load[COMB].rd_data;
 
     uln_chan_mem #(
         .LANES(LANES),
@@ -64,8 +57,8 @@ module chan_mem_cores
         .clk(clk),
         .rst_n(rst_n),
         .core_id(1'(core)),
-        .fill(fill.mem),
-        .comb(comb.mem),
+        .fill(load[FILL].mem),
+        .comb(load[COMB].mem),
         .rd_en(dec_rd_en[core]),
         .rd_take(dec_rd_take[core]),
         .rd_bank(dec_rd_bank[core]),
