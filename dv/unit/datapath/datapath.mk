@@ -7,6 +7,12 @@ DATAPATH_SYNTH_LANES := 32
 # core unit bench, and every testbench shares the verdict
 DATAPATH_REF_chan := dv/unit/core/chan_mem_ref_pkg.sv dv/unit/core/chan_mem_cores.sv
 DATAPATH_VERDICT := dv/unit/datapath/bench_verdict.sv
+DATAPATH_TB := dv/unit/datapath/tb_datapath.sv
+
+# seed of each 32-lane bench, the 384-lane bench taking the seed 10 above
+DATAPATH_SEED_shifter := 1
+DATAPATH_SEED_cnu := 2
+DATAPATH_SEED_chan := 3
 
 # keep lane loops rolled and skip C++ optimisation because the compile outlasts these short runs
 DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0
@@ -16,16 +22,17 @@ TESTS += datapath_shifter datapath_cnu datapath_chan
 .PHONY: run-datapath_shifter run-datapath_cnu run-datapath_chan synth-datapath
 .PHONY: build-datapath_shifter build-datapath_cnu build-datapath_chan
 
-# each testbench runs a 32-lane and a 384-lane bench side by side, and the _l32 builds of the mutant
-# runs leave the large one out
+# one testbench runs the bench of a unit at 32 and at 384 lanes side by side, and the _l32 builds of
+# the mutant runs leave the large one out
 # $(1) unit, $(2) build name, $(3) verilator options
 define datapath_test
 $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1)) $(DATAPATH_VERDICT) \
-    dv/unit/datapath/datapath_$(1)_bench.sv dv/unit/datapath/tb_datapath_$(1).sv
+    dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_TB)
 	@mkdir -p $(DATAPATH_BUILD)
 	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(2) $(DATAPATH_VFLAGS) $(3) $(addprefix -f ,$(DATAPATH_LISTS)) \
-	  $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_VERDICT) \
-	  dv/unit/datapath/tb_datapath_$(1).sv --top-module tb_datapath_$(1) > $(DATAPATH_BUILD)/$(2).build.log 2>&1 \
+	  $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_VERDICT) $(DATAPATH_TB) \
+	  -DDATAPATH_BENCH=datapath_$(1)_bench -GSEED=$(DATAPATH_SEED_$(1)) --top-module tb_datapath \
+	  -o Vtb_datapath_$(1) > $(DATAPATH_BUILD)/$(2).build.log 2>&1 \
 	  || { tail -n 30 $(DATAPATH_BUILD)/$(2).build.log; exit 1; }
 
 build-datapath_$(2): $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1)

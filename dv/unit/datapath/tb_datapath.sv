@@ -1,6 +1,8 @@
 `default_nettype none
 
-module tb_datapath_chan #(
+// the make rule names the bench module in DATAPATH_BENCH
+module tb_datapath #(
+    parameter int unsigned SEED = 1,
     parameter bit LARGE = 1'b1
 );
   import uln_pkg::*;
@@ -10,9 +12,9 @@ module tb_datapath_chan #(
   int unsigned small_errors;
   int unsigned large_errors;
 
-  datapath_chan_bench #(
+  `DATAPATH_BENCH #(
       .LANES(32),
-      .SEED (3)
+      .SEED (SEED)
   ) u_small (
       .done  (small_done),
       .errors(small_errors)
@@ -20,9 +22,9 @@ module tb_datapath_chan #(
 
   // left out of the 32-lane builds of the mutant runs
   if (LARGE) begin : g_large
-    datapath_chan_bench #(
+    `DATAPATH_BENCH #(
         .LANES(MAX_ZC),
-        .SEED (13)
+        .SEED (SEED + 10)
     ) u_large (
         .done  (large_done),
         .errors(large_errors)
