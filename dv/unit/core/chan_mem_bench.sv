@@ -27,6 +27,7 @@ module chan_mem_bench
   localparam int unsigned RESET_CYCLES = 3;
 
   typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
+  typedef chan_mem_stimulus#(LANES) stimulus;
 
   logic rst_n = 1'b0;
   int unsigned cycle;
@@ -126,30 +127,6 @@ module chan_mem_bench
   end
 
   // stimulus helpers, each cycle starts idle
-  function automatic column_t random_column();
-    column_t column;
-    for (int lane = 0; lane < LANES; lane++) begin
-      case ($urandom_range(
-          7
-      ))
-        0: column[lane] = FILLER_VALUE;
-        1: column[lane] = -FILLER_VALUE;
-        default: column[lane] = SOFT_W'(int'($urandom_range(2 * SOFT_MAX)) - int'(SOFT_MAX));
-      endcase
-    end
-    return column;
-  endfunction
-
-  function automatic int unsigned random_bound();
-    case ($urandom_range(
-        5
-    ))
-      0: return 0;
-      1: return LANES;
-      default: return $urandom_range(LANES);
-    endcase
-  endfunction
-
   logic cycle_core[PORTS];
   bit cycle_core_set[PORTS];
   int unsigned now = 0;
@@ -200,20 +177,13 @@ module chan_mem_bench
     port_wr_en[port]   <= 1'b1;
     port_wr_bank[port] <= 1'(bank);
     port_wr_col[port]  <= COL_W'(col);
-    port_wr_data[port] <= random_column();
+    port_wr_data[port] <= stimulus::random_column();
   endtask
 
   task automatic decoder_read(int unsigned core, int unsigned bank, int unsigned col, bit written);
     int unsigned low;
     int unsigned high;
-    low  = random_bound();
-    high = random_bound();
-    if (low > high) begin
-      int unsigned keep;
-      keep = low;
-      low  = high;
-      high = keep;
-    end
+    stimulus::random_bounds(low, high);
     dec_rd_en[core] <= 1'b1;
     dec_rd_take[core] <= ($urandom_range(3) != 0);
     dec_rd_bank[core] <= 1'(bank);

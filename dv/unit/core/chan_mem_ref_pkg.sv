@@ -226,6 +226,47 @@ package chan_mem_ref_pkg;
     endfunction
 
   endclass
+
+  // random columns and filler bounds for the benches
+  class chan_mem_stimulus #(
+      parameter int unsigned LANES = 32
+  );
+    typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
+
+    static function column_t random_column();
+      column_t column;
+      for (int lane = 0; lane < LANES; lane++) begin
+        case ($urandom_range(
+            7
+        ))
+          0: column[lane] = FILLER_VALUE;
+          1: column[lane] = -FILLER_VALUE;
+          default: column[lane] = SOFT_W'(int'($urandom_range(2 * SOFT_MAX)) - int'(SOFT_MAX));
+        endcase
+      end
+      return column;
+    endfunction
+
+    static function int unsigned random_bound();
+      case ($urandom_range(
+          5
+      ))
+        0: return 0;
+        1: return LANES;
+        default: return $urandom_range(LANES);
+      endcase
+    endfunction
+
+    static function void random_bounds(output int unsigned low, output int unsigned high);
+      int unsigned first;
+      int unsigned second;
+      first  = random_bound();
+      second = random_bound();
+      low    = (first < second) ? first : second;
+      high   = (first < second) ? second : first;
+    endfunction
+
+  endclass
   /* verilator lint_on DECLFILENAME */
 
   /* verilator lint_on UNUSEDSIGNAL */

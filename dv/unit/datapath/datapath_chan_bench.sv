@@ -23,6 +23,7 @@ module datapath_chan_bench
   localparam int unsigned REPORT_LIMIT = 8;
 
   typedef logic [LANES-1:0][SOFT_W-1:0] column_t;
+  typedef chan_mem_stimulus#(LANES) stimulus;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -124,30 +125,6 @@ module datapath_chan_bench
   // stimulus
   logic fill_bank[CORES];
 
-  function automatic column_t random_column();
-    column_t column;
-    for (int lane = 0; lane < LANES; lane++) begin
-      case ($urandom_range(
-          7
-      ))
-        0: column[lane] = FILLER_VALUE;
-        1: column[lane] = -FILLER_VALUE;
-        default: column[lane] = SOFT_W'(int'($urandom_range(2 * SOFT_MAX)) - int'(SOFT_MAX));
-      endcase
-    end
-    return column;
-  endfunction
-
-  function automatic int unsigned random_bound();
-    case ($urandom_range(
-        5
-    ))
-      0: return 0;
-      1: return LANES;
-      default: return $urandom_range(LANES);
-    endcase
-  endfunction
-
   task automatic drive_cycle(bit fill_read, bit fill_write, bit [CORES-1:0] decoder_read);
     int unsigned core;
     logic [COL_W-1:0] read_column;
@@ -163,7 +140,7 @@ module datapath_chan_bench
     port_wr_bank[FILL] <= fill_bank[core];
     write_column = ($urandom_range(7) == 0) ? read_column : COL_W'($urandom_range(MAX_COLS - 1));
     port_wr_col[FILL]  <= write_column;
-    port_wr_data[FILL] <= random_column();
+    port_wr_data[FILL] <= stimulus::random_column();
     fill_reads += int'(fill_read);
     fill_writes += int'(fill_write);
 
@@ -179,14 +156,7 @@ module datapath_chan_bench
     begin
       int unsigned low;
       int unsigned high;
-      low  = random_bound();
-      high = random_bound();
-      if (low > high) begin
-        int unsigned keep;
-        keep = low;
-        low  = high;
-        high = keep;
-      end
+      stimulus::random_bounds(low, high);
       dec_rd_lo[0] <= FILL_W'(low);
       dec_rd_hi[0] <= FILL_W'(high);
       dec_rd_lo[1] <= FILL_W'(high - (high - low) / 2);
@@ -203,7 +173,7 @@ module datapath_chan_bench
           port_wr_en[FILL] <= 1'b1;
           port_wr_bank[FILL] <= 1'(bank);
           port_wr_col[FILL] <= COL_W'(column);
-          port_wr_data[FILL] <= random_column();
+          port_wr_data[FILL] <= stimulus::random_column();
         end
       end
     end
