@@ -32,20 +32,13 @@ module datapath_chan_bench
   int unsigned fill_writes = 0;
   int unsigned decoder_reads = 0;
 
-  initial begin
-    clk   = 1'b0;
-    cycle = 0;
-  end
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles at %0d lanes", cycle, LANES);
-      $fatal(1);
-    end
-  end
+  bench_clock #(
+      .LANES(LANES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // mutant runs stop at the first failed check
   bit first_fail = $test$plusargs("first_fail");

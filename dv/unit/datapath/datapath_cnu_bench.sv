@@ -63,20 +63,13 @@ module datapath_cnu_bench
   int unsigned res_checked[MIN_VARIANTS];
   int unsigned upd_checked[UPD_VARIANTS];
 
-  initial begin
-    clk   = 1'b0;
-    cycle = 0;
-  end
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles at %0d lanes", cycle, LANES);
-      $fatal(1);
-    end
-  end
+  bench_clock #(
+      .LANES(LANES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // mutant runs stop at the first failed check
   bit first_fail = $test$plusargs("first_fail");

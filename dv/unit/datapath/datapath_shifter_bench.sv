@@ -42,20 +42,13 @@ module datapath_shifter_bench
   logic [ZC_W-1:0] in_zc;
   logic [TAG_W-1:0] in_tag;
 
-  initial begin
-    clk   = 1'b0;
-    cycle = 0;
-  end
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles at %0d lanes", cycle, LANES);
-      $fatal(1);
-    end
-  end
+  bench_clock #(
+      .LANES(LANES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // reference from the numerics chapter, lane z takes lane (z + s) mod zc
   function automatic column_t rotate(column_t data, int unsigned shift, int unsigned zc);
