@@ -2,8 +2,9 @@
 
 CHAN_MEM_BUILD := $(BUILD)/chan_mem
 CHAN_MEM_LISTS := rtl/uln.f rtl/core/datapath.f rtl/chk/datapath_chk.f
-CHAN_MEM_BENCH := dv/unit/core/chan_mem_ref_pkg.sv dv/unit/core/chan_mem_cores.sv \
-  dv/unit/core/chan_mem_bench.sv dv/unit/datapath/bench_verdict.sv dv/unit/core/tb_chan_mem.sv
+CHAN_MEM_BENCH := dv/unit/datapath/bench_pkg.sv dv/unit/core/chan_mem_ref_pkg.sv \
+  dv/unit/core/chan_mem_cores.sv dv/unit/core/chan_mem_bench.sv dv/unit/datapath/bench_verdict.sv \
+  dv/unit/core/tb_chan_mem.sv
 CHAN_MEM_SOURCES := $(CHAN_MEM_LISTS) $(shell cat $(CHAN_MEM_LISTS) 2>/dev/null) $(CHAN_MEM_BENCH)
 
 # clash and the assertion of the bound checker that must stop it

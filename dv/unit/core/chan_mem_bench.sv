@@ -61,15 +61,9 @@ module chan_mem_bench
 
   chan_mem_cores #(.LANES(LANES)) u_mem (.*);
 
-  // mutant runs stop at the first failed check
-  bit first_fail = $test$plusargs("first_fail");
-
   function automatic void report(string what);
-    errors++;
-    if (errors <= REPORT_LIMIT) begin
-      $display("lanes %0d cycle %0d: %s", LANES, cycle, what);
-    end
-    if (first_fail) $fatal(1, "stopped at the first failed check");
+    bench_pkg::count_error(errors, REPORT_LIMIT, $sformatf(
+                           "lanes %0d cycle %0d: %s", LANES, cycle, what));
   endfunction
 
   chan_mem_ref #(LANES) reference = new();

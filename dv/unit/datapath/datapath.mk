@@ -4,9 +4,10 @@ DATAPATH_SOURCES := $(DATAPATH_LISTS) $(shell cat $(DATAPATH_LISTS) 2>/dev/null)
 DATAPATH_SYNTH_LANES := 32
 
 # the channel bench shares the channel memory reference and the memories of both cores with the
-# core unit bench, and every bench shares the clock and the verdict
+# core unit bench, and every bench shares the error count, the clock and the verdict
 DATAPATH_REF_chan := dv/unit/core/chan_mem_ref_pkg.sv dv/unit/core/chan_mem_cores.sv
-DATAPATH_COMMON := dv/unit/datapath/bench_clock.sv dv/unit/datapath/bench_verdict.sv
+DATAPATH_COMMON := dv/unit/datapath/bench_pkg.sv dv/unit/datapath/bench_clock.sv \
+  dv/unit/datapath/bench_verdict.sv
 DATAPATH_TB := dv/unit/datapath/tb_datapath.sv
 
 # seed of each 32-lane bench, the 384-lane bench taking the seed 10 above
@@ -30,7 +31,7 @@ $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1
     dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_TB)
 	@mkdir -p $(DATAPATH_BUILD)
 	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(2) $(DATAPATH_VFLAGS) $(3) $(addprefix -f ,$(DATAPATH_LISTS)) \
-	  $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_COMMON) $(DATAPATH_TB) \
+	  $(DATAPATH_COMMON) $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_TB) \
 	  -DDATAPATH_BENCH=datapath_$(1)_bench -GSEED=$(DATAPATH_SEED_$(1)) --top-module tb_datapath \
 	  -o Vtb_datapath_$(1) > $(DATAPATH_BUILD)/$(2).build.log 2>&1 \
 	  || { tail -n 30 $(DATAPATH_BUILD)/$(2).build.log; exit 1; }

@@ -59,15 +59,9 @@ module datapath_shifter_bench
     return result;
   endfunction
 
-  // mutant runs stop at the first failed check
-  bit first_fail = $test$plusargs("first_fail");
-
   task automatic report(string what);
-    errors++;
-    if (errors <= REPORT_LIMIT) begin
-      $display("lanes %0d cycle %0d: %s", LANES, cycle, what);
-    end
-    if (first_fail) $fatal(1, "stopped at the first failed check");
+    bench_pkg::count_error(errors, REPORT_LIMIT, $sformatf(
+                           "lanes %0d cycle %0d: %s", LANES, cycle, what));
   endtask
 
   // devices under test, one per stage count
