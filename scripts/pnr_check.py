@@ -72,6 +72,14 @@ def section(found, title):
     return found[title]
 
 
+def count_left(found, title, count, error, listed=None):
+    """Both figures of the one count line of a section, whose other lines must match listed."""
+    matches = parse(section(found, title), title, {"count": count, **(listed or {})})
+    if len(matches.get("count", [])) != 1:
+        raise ReportError(error)
+    return matches["count"][0][1], int(matches["count"][0][2])
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: pnr_check.py REPORTS_DIR LOGS_DIR")
@@ -141,25 +149,16 @@ def main():
                 failures.append(f"negative hold slack at {corner}")
 
         # placement
-        title = "placement"
-        matches = parse(section(found, title), title, {"count": r"instances (\d+) unplaced (\d+)"})
-        if len(matches.get("count", [])) != 1:
-            raise ReportError("no instance count")
-        unplaced = int(matches["count"][0][2])
-        print(f"instances {matches['count'][0][1]}, unplaced {unplaced}")
+        instances, unplaced = count_left(found, "placement", r"instances (\d+) unplaced (\d+)",
+                                         "no instance count")
+        print(f"instances {instances}, unplaced {unplaced}")
         if unplaced:
             failures.append("unplaced instances")
 
         # routing
-        title = "routing"
-        matches = parse(section(found, title), title, {
-            "count": r"signal nets (\d+) unrouted (\d+)",
-            "net": r"unrouted net \S+",
-        })
-        if len(matches.get("count", [])) != 1:
-            raise ReportError("no net count")
-        unrouted = int(matches["count"][0][2])
-        print(f"signal nets {matches['count'][0][1]}, unrouted {unrouted}")
+        nets, unrouted = count_left(found, "routing", r"signal nets (\d+) unrouted (\d+)",
+                                    "no net count", {"net": r"unrouted net \S+"})
+        print(f"signal nets {nets}, unrouted {unrouted}")
         if unrouted:
             failures.append("unrouted nets")
 
