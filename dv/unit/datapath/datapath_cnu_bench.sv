@@ -63,30 +63,17 @@ module datapath_cnu_bench
   int unsigned res_checked[MIN_VARIANTS];
   int unsigned upd_checked[UPD_VARIANTS];
 
-  initial begin
-    clk   = 1'b0;
-    cycle = 0;
-  end
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles at %0d lanes", cycle, LANES);
-      $fatal(1);
-    end
-  end
-
-  // mutant runs stop at the first failed check
-  bit first_fail = $test$plusargs("first_fail");
+  bench_clock #(
+      .LANES(LANES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   task automatic report(string what);
-    errors++;
-    if (errors <= REPORT_LIMIT) begin
-      $display("lanes %0d cycle %0d: %s", LANES, cycle, what);
-    end
-    if (first_fail) $fatal(1, "stopped at the first failed check");
+    bench_pkg::count_error(errors, REPORT_LIMIT, $sformatf(
+                           "lanes %0d cycle %0d: %s", LANES, cycle, what));
   endtask
 
   // reference arithmetic from the numerics chapter
