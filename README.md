@@ -129,7 +129,7 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - The `make synth` figures come from core RTL older than the current one, without the registered APP and sign write controls, the channel read behind the candidate and the lane-dependent widths. The current core RTL has been synthesized at 13 and 32 lanes only.
 - `make pnr` has not passed, because detailed routing of the current 13-lane core ran on eight threads into the flow's 20 GB memory cap in its second iteration (peak 20.5 GB, 17,790 violations left after the first). The default is now four threads, which has not been run to the end. After global routing one endpoint has -0.5 ps of hold slack, which the flow does not repair after routing.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
-- The power of the core's candidate reads, made in every cycle including stalls, has not been estimated.
+- The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
 - Filling a bank and running its HARQ pass in series misses the budget of half a block time by 4 cycles at the top level. Blocks still reach the cores at the fill interval, because the pass overlaps the next fill.
 - The top without its cores is larger than either core. Combining 64 lanes per beat in the HARQ pass and realigning read data once on the shared R channel would shrink it, and neither is done.
