@@ -267,6 +267,7 @@ module uln_job_fe_tb;
   write_t write_queue[$];
   bit cpl_fail_next;
   bit cpl_stall = 1'b0;
+  bit cpl_req_open = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -287,7 +288,7 @@ module uln_job_fe_tb;
           fail("completion beat is not one 32-byte last beat");
         end
       end
-      cpl_wr.req_ready <= ($urandom_range(0, 2) != 0);
+      cpl_wr.req_ready <= ($urandom_range(0, 2) != 0) || cpl_req_open;
       cpl_wr.dat_ready <= ($urandom_range(0, 2) != 0);
       while (write_addr_queue.size() != 0 && write_data_queue.size() != 0) begin
         write_queue.push_back('{addr: write_addr_queue.pop_front(),
@@ -336,6 +337,7 @@ module uln_job_fe_tb;
   logic [31:0] pipe_tag[MAX_JOB_SLOTS];
   int dispatch_log[$];
   bit pipe_stall = 1'b0;
+  bit done_hold = 1'b0;
   int max_slots_used;
 
   always @(posedge clk) begin
@@ -377,7 +379,7 @@ module uln_job_fe_tb;
           end
           if (pipe_left[s] > 0) begin
             pipe_left[s]--;
-          end else if (chosen < 0) begin
+          end else if (chosen < 0 && !done_hold) begin
             chosen = s;
           end
         end
@@ -942,6 +944,253 @@ module uln_job_fe_tb;
       fail($sformatf("read in the write's cycle returns %h, expected %h", data, value));
   endtask
 
+  // cycles at which both sides of a meeting reach the HARQ lock and the interrupt unit
+  int meet_pid = -1;
+  int meet_slot = -1;
+  int clear_at;
+  int lock_commit_at;
+  int appear_at;
+  int vanish_at;
+  bit pid_present;
+  int ack_at;
+  int record_at;
+  int completion_at;
+  bit completion_seen;
+  int release_at;
+  int release_delay;
+  int entry_delay;
+  int clear_delay;
+  int coal_count_value;
+  int coal_timer_value;
+  int timer_delay;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit present;
+      present = 1'b0;
+      for (int i = 0; i < HARQ_ENTRIES; i++) begin
+        if (dut.u_harq_lock.entry_valid[i] && int'(dut.u_harq_lock.entry_pid[i]) == meet_pid)
+          present = 1'b1;
+      end
+      if (dut.u_harq_lock.clear_valid && int'(dut.u_harq_lock.clear_pid) == meet_pid) clear_at = cycle;
+      if (dut.u_harq_lock.commit_valid && int'(dut.u_harq_lock.commit_slot) == meet_slot)
+        lock_commit_at = cycle;
+      if (present && !pid_present) appear_at = cycle;
+      if (!present && pid_present) vanish_at = cycle;
+      pid_present = present;
+      if (dut.u_irq_coalesce.completion_clear) ack_at = cycle;
+      if (dut.u_irq_coalesce.record_written) record_at = cycle;
+      if (dut.u_irq_coalesce.irq_status[0] && !completion_seen) completion_at = cycle;
+      completion_seen = dut.u_irq_coalesce.irq_status[0];
+    end
+  end
+
+  // start a register write after clear_wait steps and open the completion request after
+  // release_wait steps, from one common cycle
+  task automatic place_clear_and_commit(input int clear_wait, input int release_wait,
+                                        input logic [15:0] addr, input logic [31:0] value);
+    clear_at = -1;
+    lock_commit_at = -1;
+    ack_at = -1;
+    record_at = -1;
+    step();
+    fork
+      if (clear_wait >= 0) begin
+        repeat (clear_wait) step();
+        reg_write(addr, value);
+      end
+      begin
+        repeat (release_wait) step();
+        release_at = cycle;
+        done_hold = 1'b0;
+        cpl_stall = 1'b0;
+      end
+    join
+  endtask
+
+  // a first transmission on pid, dispatched and running until killed
+  task automatic harq_kill_held(input int pid, output int seq);
+    seq = ring_seq[0];
+    post_harq(0, pid, 1'b1, 8'h04, K_KILL_ABORT);
+    wait_cycles(150);
+    meet_slot = slot_of(0, seq);
+    if (meet_slot < 0) fail($sformatf("HARQ job on process %0d not dispatched", pid));
+  endtask
+
+  task automatic harq_abort_held(input int seq);
+    done_hold = 1'b1;
+    cpl_req_open = 1'b1;
+    lock_commit_at = -1;
+    abort(0, seq, ABORT_KILLED, "abort of the HARQ holder");
+    wait_cycles(100);
+    if (lock_commit_at >= 0) fail("killed holder committed while its end was held back");
+  endtask
+
+  // the delays from the lock's inputs to the table, taken from a kill and a clear that meet nothing
+  task automatic calibrate_harq_lock(input int pid);
+    int seq;
+    meet_pid = pid;
+    harq_kill_held(pid, seq);
+    post_harq(1, pid, 1'b0, 8'h00, K_HARQ_INVALID);
+    wait_cycles(100);
+    harq_abort_held(seq);
+    appear_at = -1;
+    place_clear_and_commit(-1, 20, HARQ_INV_CLEAR, 0);
+    wait_cycles(150);
+    drain();
+    cpl_req_open = 1'b0;
+    expect_table('{pid}, "after a kill that meets no clear");
+    entry_delay = appear_at - lock_commit_at;
+    release_delay = lock_commit_at - release_at;
+    vanish_at = -1;
+    reg_write(HARQ_INV_CLEAR, pid);
+    expect_table('{}, "after a clear that meets no kill");
+    clear_delay = vanish_at - clear_at;
+    $display("commit %0d entry %0d clear %0d removal %0d", lock_commit_at, appear_at, clear_at, vanish_at);
+    if (lock_commit_at < 0 || appear_at < 0 || clear_at < 0 || vanish_at < 0) begin
+      fail("kill or clear of the calibration not seen at the HARQ lock");
+    end
+    $display("commit %0d cycles after the release, table update %0d after the commit and %0d after the clear",
+             release_delay, entry_delay, clear_delay);
+  endtask
+
+  // A combining job waits on the killed holder's process while the clear and the kill's table
+  // update are placed placed cycles apart (clear minus entry, as they would land without
+  // arbitration). The front end may move the commit, so the outcome follows the order in which
+  // they land: the process stays unless the clear lands after the entry, and then the waiting job
+  // may go either way.
+  task automatic harq_meet_trial(input bit entered, input int pid, input int clear_wait,
+                                 output int placed);
+    int holder;
+    int waiter;
+    int landed;
+    if (entered) begin
+      harq_kill_held(pid, holder);
+      abort(0, holder, ABORT_KILLED, "abort entering the process");
+      drain();
+      expect_table('{pid}, "process entered before the meeting");
+    end
+    harq_kill_held(pid, holder);
+    waiter = ring_seq[1];
+    post_harq(1, pid, 1'b0, 8'h00, K_HARQ_INVALID);
+    wait_cycles(100);
+    if (was_dispatched(1, waiter)) fail("combining job dispatched while its process is held");
+    harq_abort_held(holder);
+    place_clear_and_commit(clear_wait, 20, HARQ_INV_CLEAR, pid);
+    wait_cycles(150);
+    cpl_req_open = 1'b0;
+    if (clear_at < 0 || lock_commit_at < 0) begin
+      fail("clear or commit not seen at the HARQ lock");
+      placed = 1000;
+      landed = 1000;
+    end else begin
+      placed = (clear_at + clear_delay) - (release_at + release_delay + entry_delay);
+      landed = (clear_at + clear_delay) - (lock_commit_at + entry_delay);
+    end
+    $display("process %0d %s: clear placed %0d and landed %0d cycles after the entry", pid,
+             entered ? "in the table" : "not in the table", placed, landed);
+    if (landed <= 0) begin
+      if (was_dispatched(1, waiter)) fail("combining job dispatched after the meeting");
+    end else if (was_dispatched(1, waiter)) begin
+      set_kind(1, waiter, K_NORMAL);
+    end
+    drain();
+    if (landed <= 0) expect_table('{pid}, $sformatf("clear placed %0d cycles after", placed));
+    else expect_table('{}, $sformatf("clear placed %0d cycles after", placed));
+    if (landed <= 0) reg_write(HARQ_INV_CLEAR, pid);
+  endtask
+
+  task automatic test_harq_clear_meet();
+    int meeting;
+    int wait_for[int];
+    int pid;
+    cpl_setup(48'h00AB_0000_1000, 16);
+    cpl_seen = 0;
+    for (int q = 0; q < 3; q++) ring_setup(q, 48'h0012_0000_0000 + 48'(q) * 48'h1_0000, 8);
+    reg_write(CONTROL, 1);
+    calibrate_harq_lock(40);
+    pid = 40;
+    for (int entered = 0; entered < 2; entered++) begin
+      harq_meet_trial(entered[0], pid, 20, meeting);
+      if (meeting == 1000) return;
+      for (int target = -3; target <= 4; target++) begin
+        harq_meet_trial(entered[0], pid, 20 + target - meeting, wait_for[target]);
+        if (wait_for[target] != target) begin
+          fail($sformatf("clear placed %0d cycles from the entry, %0d intended", wait_for[target],
+                         target));
+        end
+      end
+    end
+  endtask
+
+  // an acknowledgement of IRQ_STATUS.COMPLETION meets the write response of a record; meeting is
+  // the acknowledgement's cycle minus the record's at the interrupt unit
+  task automatic irq_meet_trial(input int clear_wait, output int meeting);
+    reg_write(IRQ_STATUS, 1);
+    completion_at = -1;
+    post(2, 1, 8'h00);
+    drain();
+    if (coal_timer_value != 0) wait_cycles(coal_timer_value + 20);
+    expect_reg(IRQ_STATUS, 1, "IRQ_STATUS before the meeting");
+    expect_reg(IRQ_PENDING, 1, "IRQ_PENDING before the meeting");
+    timer_delay = completion_at - record_at;
+    cpl_stall = 1'b1;
+    post(2, 1, 8'h00);
+    wait_cycles(200);
+    expect_reg(CPL_PROD, cpl_seen, "CPL_PROD while the record's response is held");
+    place_clear_and_commit(clear_wait, 20, IRQ_STATUS, 1);
+    wait_cycles(10);
+    if (ack_at < 0 || record_at < 0) begin
+      fail("acknowledgement or record not seen at the interrupt unit");
+      meeting = 1000;
+      return;
+    end
+    meeting = ack_at - record_at;
+    $display("COAL_COUNT %0d COAL_TIMER %0d: acknowledgement %0d cycles after the record",
+             coal_count_value, coal_timer_value, meeting);
+    if (coal_timer_value != 0) begin
+      completion_at = -1;
+      wait_cycles(coal_timer_value * 3);
+      if (meeting <= 0 && completion_at - record_at != timer_delay) begin
+        fail($sformatf("COMPLETION set %0d cycles after the record counted after the acknowledgement, %0d expected",
+                       completion_at < 0 ? -1 : completion_at - record_at, timer_delay));
+      end
+      if (meeting > 0 && completion_at >= 0) fail("COMPLETION set with nothing pending");
+    end else begin
+      wait_cycles(20);
+    end
+    expect_reg(IRQ_PENDING, meeting <= 0 ? 1 : 0, $sformatf("IRQ_PENDING, acknowledgement %0d cycles after", meeting));
+    expect_reg(IRQ_STATUS, meeting <= 0 ? 1 : 0, $sformatf("IRQ_STATUS, acknowledgement %0d cycles after", meeting));
+    if (irq !== (meeting <= 0)) fail($sformatf("irq %b, acknowledgement %0d cycles after", irq, meeting));
+    drain();
+  endtask
+
+  task automatic test_irq_ack_meet();
+    int meeting;
+    int placed;
+    cpl_setup(48'h00AB_0000_1000, 16);
+    cpl_seen = 0;
+    ring_setup(2, 48'h0013_0000_0000, 8);
+    reg_write(CONTROL, 1);
+    reg_write(IRQ_ENABLE, 1);
+    for (int variant = 0; variant < 2; variant++) begin
+      coal_count_value = variant == 0 ? 1 : 0;
+      coal_timer_value = variant == 0 ? 0 : 60;
+      reg_write(COAL_COUNT, coal_count_value);
+      reg_write(COAL_TIMER, coal_timer_value);
+      irq_meet_trial(20, meeting);
+      if (meeting == 1000) return;
+      for (int target = -2; target <= 2; target++) begin
+        irq_meet_trial(20 + target - meeting, placed);
+        if (placed != target) begin
+          fail($sformatf("acknowledgement placed %0d cycles from the record, %0d intended", placed,
+                         target));
+        end
+      end
+    end
+  endtask
+
+  string test_name;
   int order[$];
   logic [7:0] weights[8];
   int counts[8];
@@ -961,6 +1210,21 @@ module uln_job_fe_tb;
     reset_block(4);
     first_read_after_reset();
     check_reset_values();
+
+    // a named test runs alone from reset
+    if ($value$plusargs("test=%s", test_name)) begin
+      case (test_name)
+        "fe_harq_clear_meet": test_harq_clear_meet();
+        "fe_irq_ack_meet": test_irq_ack_meet();
+        default: fail($sformatf("no test named %s", test_name));
+      endcase
+      if (errors != 0) begin
+        $display("FAIL: %0d errors", errors);
+        $fatal(1);
+      end
+      $display("PASS");
+      $finish;
+    end
 
     // access rules
     reg_write(ARB_WEIGHT_LO, 32'hAABB_CCDD, 4'b0101);
