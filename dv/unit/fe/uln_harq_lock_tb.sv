@@ -12,7 +12,7 @@ module uln_harq_lock_tb;
 
   logic clk;
   logic rst_n = 1'b0;
-  int cycle;
+  int   cycle;
 
   initial begin
     clk = 1'b0;
@@ -268,18 +268,19 @@ module uln_harq_lock_tb;
   task automatic abort_job(input int queue, input int seq);
     while (abort_busy) step();
     abort_queue = QUEUE_W'(queue);
-    abort_seq = SEQ_W'(seq);
+    abort_seq   = SEQ_W'(seq);
     abort_valid = 1'b1;
     step();
     abort_valid = 1'b0;
     while (!abort_done) step();
     step();
-    if (abort_status != ABORT_KILLED) fail($sformatf("abort answered %0d, killed expected", abort_status));
+    if (abort_status != ABORT_KILLED)
+      fail($sformatf("abort answered %0d, killed expected", abort_status));
     step();
   endtask
 
   task automatic end_job(input int slot);
-    done_slot = SLOT_W'(slot);
+    done_slot  = SLOT_W'(slot);
     done_valid = 1'b1;
     @(negedge clk);
     if (!done.ready) fail("job end not taken");
@@ -301,7 +302,7 @@ module uln_harq_lock_tb;
     commit_request = 1'b0;
     if (limit >= 100) fail($sformatf("slot %0d never committed", slot));
     repeat (2) step();
-    free_pick = SLOT_W'(slot);
+    free_pick  = SLOT_W'(slot);
     free_valid = 1'b1;
     step();
     free_valid = 1'b0;
@@ -330,13 +331,14 @@ module uln_harq_lock_tb;
     commit_and_free(slot);
     repeat (4) step();
     entry_delay = appear_at - commit_at;
-    clear_pid = HARQ_PID_W'(PID);
+    clear_pid   = HARQ_PID_W'(PID);
     clear_valid = 1'b1;
     step();
     clear_valid = 1'b0;
     repeat (4) step();
     clear_delay = vanish_at - clear_at;
-    if (commit_at < 0 || appear_at < 0 || vanish_at < clear_at) fail("kill or clear did not reach the table");
+    if (commit_at < 0 || appear_at < 0 || vanish_at < clear_at)
+      fail("kill or clear did not reach the table");
     $display("table entered %0d cycles after the commit, cleared %0d after the clear", entry_delay,
              clear_delay);
   endtask
@@ -386,12 +388,15 @@ module uln_harq_lock_tb;
     landed = (clear_at + clear_delay) - (commit_at + entry_delay);
     $display("process %s the table: clear placed %0d and landed %0d cycles after the entry",
              entered ? "in" : "not in", placed, landed);
-    if (landed <= 0 && !in_table()) fail($sformatf("process left the table, clear placed %0d", placed));
-    if (landed > 0 && in_table()) fail($sformatf("process still in the table, clear placed %0d", placed));
+    if (landed <= 0 && !in_table())
+      fail($sformatf("process left the table, clear placed %0d", placed));
+    if (landed > 0 && in_table())
+      fail($sformatf("process still in the table, clear placed %0d", placed));
 
     // the waiting job is checked once the holder has committed
     repeat (10) step();
-    if (landed <= 0 && dispatched[waiter]) fail("combining job dispatched on a process in the table");
+    if (landed <= 0 && dispatched[waiter])
+      fail("combining job dispatched on a process in the table");
     if (!dispatched[waiter] && !slot_rejected[waiter])
       fail("combining job neither dispatched nor rejected");
   endtask

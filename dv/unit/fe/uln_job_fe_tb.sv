@@ -215,6 +215,7 @@ module uln_job_fe_tb;
 
   fetch_t fetch_queue[$];
   int fetch_requests;
+  bit fetch_stall = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,7 +238,7 @@ module uln_job_fe_tb;
         showing = 1'b0;
       end
       if (!showing) begin
-        if (fetch_queue.size() != 0 && fetch_queue[0].due <= cycle) begin
+        if (fetch_queue.size() != 0 && fetch_queue[0].due <= cycle && !fetch_stall) begin
           logic [AXI_DATA_W-1:0] data;
           for (int b = 0; b < AXI_BYTES; b++) begin
             data[b*8+:8] = mem_byte(fetch_queue[0].addr + 48'(b));
@@ -972,7 +973,8 @@ module uln_job_fe_tb;
         if (dut.u_harq_lock.entry_valid[i] && int'(dut.u_harq_lock.entry_pid[i]) == meet_pid)
           present = 1'b1;
       end
-      if (dut.u_harq_lock.clear_valid && int'(dut.u_harq_lock.clear_pid) == meet_pid) clear_at = cycle;
+      if (dut.u_harq_lock.clear_valid && int'(dut.u_harq_lock.clear_pid) == meet_pid)
+        clear_at = cycle;
       if (dut.u_harq_lock.commit_valid && int'(dut.u_harq_lock.commit_slot) == meet_slot)
         lock_commit_at = cycle;
       if (present && !pid_present) appear_at = cycle;
@@ -985,10 +987,10 @@ module uln_job_fe_tb;
     end
   end
 
-  // start a register write after clear_wait steps and open the completion request after
-  // release_wait steps, from one common cycle
-  task automatic place_clear_and_commit(input int clear_wait, input int release_wait,
-                                        input logic [15:0] addr, input logic [31:0] value);
+  // start a register write after clear_wait steps and let held job ends, record responses and
+  // descriptor responses go after release_wait steps, from one common cycle
+  task automatic place_write_and_release(input int clear_wait, input int release_wait,
+                                         input logic [15:0] addr, input logic [31:0] value);
     clear_at = -1;
     lock_commit_at = -1;
     ack_at = -1;
@@ -1001,9 +1003,10 @@ module uln_job_fe_tb;
       end
       begin
         repeat (release_wait) step();
-        release_at = cycle;
-        done_hold = 1'b0;
-        cpl_stall = 1'b0;
+        release_at  = cycle;
+        done_hold   = 1'b0;
+        cpl_stall   = 1'b0;
+        fetch_stall = 1'b0;
       end
     join
   endtask
@@ -1035,7 +1038,7 @@ module uln_job_fe_tb;
     wait_cycles(100);
     harq_abort_held(seq);
     appear_at = -1;
-    place_clear_and_commit(-1, 20, HARQ_INV_CLEAR, 0);
+    place_write_and_release(-1, 20, HARQ_INV_CLEAR, 0);
     wait_cycles(150);
     drain();
     cpl_req_open = 1'b0;
@@ -1046,12 +1049,14 @@ module uln_job_fe_tb;
     reg_write(HARQ_INV_CLEAR, pid);
     expect_table('{}, "after a clear that meets no kill");
     clear_delay = vanish_at - clear_at;
-    $display("commit %0d entry %0d clear %0d removal %0d", lock_commit_at, appear_at, clear_at, vanish_at);
+    $display("commit %0d entry %0d clear %0d removal %0d", lock_commit_at, appear_at, clear_at,
+             vanish_at);
     if (lock_commit_at < 0 || appear_at < 0 || clear_at < 0 || vanish_at < 0) begin
       fail("kill or clear of the calibration not seen at the HARQ lock");
     end
-    $display("commit %0d cycles after the release, table update %0d after the commit and %0d after the clear",
-             release_delay, entry_delay, clear_delay);
+    $display(
+        "commit %0d cycles after the release, table update %0d after the commit and %0d after the clear",
+        release_delay, entry_delay, clear_delay);
   endtask
 
   // A combining job waits on the killed holder's process while the clear and the kill's table
@@ -1076,7 +1081,7 @@ module uln_job_fe_tb;
     wait_cycles(100);
     if (was_dispatched(1, waiter)) fail("combining job dispatched while its process is held");
     harq_abort_held(holder);
-    place_clear_and_commit(clear_wait, 20, HARQ_INV_CLEAR, pid);
+    place_write_and_release(clear_wait, 20, HARQ_INV_CLEAR, pid);
     wait_cycles(150);
     cpl_req_open = 1'b0;
     if (clear_at < 0 || lock_commit_at < 0) begin
@@ -1116,8 +1121,8 @@ module uln_job_fe_tb;
       for (int target = -3; target <= 4; target++) begin
         harq_meet_trial(entered[0], pid, 20 + target - meeting, wait_for[target]);
         if (wait_for[target] != target) begin
-          fail($sformatf("clear placed %0d cycles from the entry, %0d intended", wait_for[target],
-                         target));
+          fail($sformatf(
+               "clear placed %0d cycles from the entry, %0d intended", wait_for[target], target));
         end
       end
     end
@@ -1134,11 +1139,11 @@ module uln_job_fe_tb;
     expect_reg(IRQ_STATUS, 1, "IRQ_STATUS before the meeting");
     expect_reg(IRQ_PENDING, 1, "IRQ_PENDING before the meeting");
     timer_delay = completion_at - record_at;
-    cpl_stall = 1'b1;
+    cpl_stall   = 1'b1;
     post(2, 1, 8'h00);
     wait_cycles(200);
     expect_reg(CPL_PROD, cpl_seen, "CPL_PROD while the record's response is held");
-    place_clear_and_commit(clear_wait, 20, IRQ_STATUS, 1);
+    place_write_and_release(clear_wait, 20, IRQ_STATUS, 1);
     wait_cycles(10);
     if (ack_at < 0 || record_at < 0) begin
       fail("acknowledgement or record not seen at the interrupt unit");
@@ -1152,16 +1157,22 @@ module uln_job_fe_tb;
       completion_at = -1;
       wait_cycles(coal_timer_value * 3);
       if (meeting <= 0 && completion_at - record_at != timer_delay) begin
-        fail($sformatf("COMPLETION set %0d cycles after the record counted after the acknowledgement, %0d expected",
-                       completion_at < 0 ? -1 : completion_at - record_at, timer_delay));
+        fail($sformatf(
+             "COMPLETION set %0d cycles after the record counted after the acknowledgement, %0d expected",
+             completion_at < 0 ? -1 : completion_at - record_at,
+             timer_delay
+             ));
       end
       if (meeting > 0 && completion_at >= 0) fail("COMPLETION set with nothing pending");
     end else begin
       wait_cycles(20);
     end
-    expect_reg(IRQ_PENDING, meeting <= 0 ? 1 : 0, $sformatf("IRQ_PENDING, acknowledgement %0d cycles after", meeting));
-    expect_reg(IRQ_STATUS, meeting <= 0 ? 1 : 0, $sformatf("IRQ_STATUS, acknowledgement %0d cycles after", meeting));
-    if (irq !== (meeting <= 0)) fail($sformatf("irq %b, acknowledgement %0d cycles after", irq, meeting));
+    expect_reg(IRQ_PENDING, meeting <= 0 ? 1 : 0, $sformatf(
+               "IRQ_PENDING, acknowledgement %0d cycles after", meeting));
+    expect_reg(IRQ_STATUS, meeting <= 0 ? 1 : 0, $sformatf(
+               "IRQ_STATUS, acknowledgement %0d cycles after", meeting));
+    if (irq !== (meeting <= 0))
+      fail($sformatf("irq %b, acknowledgement %0d cycles after", irq, meeting));
     drain();
   endtask
 
@@ -1183,11 +1194,116 @@ module uln_job_fe_tb;
       for (int target = -2; target <= 2; target++) begin
         irq_meet_trial(20 + target - meeting, placed);
         if (placed != target) begin
-          fail($sformatf("acknowledgement placed %0d cycles from the record, %0d intended", placed,
-                         target));
+          fail($sformatf(
+               "acknowledgement placed %0d cycles from the record, %0d intended", placed, target));
         end
       end
     end
+  endtask
+
+  // irq seen high since the last trial started
+  bit irq_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && irq) irq_seen = 1'b1;
+  end
+
+  task automatic restart_front_end();
+    reset_block(3);
+    expected.delete();
+    dispatch_at.delete();
+    commit_at.delete();
+    fetch_fail.delete();
+    first_read_after_reset();
+    cpl_setup(48'h00AB_0000_1000, 16);
+    cpl_seen = 0;
+    for (int q = 0; q < 2; q++) ring_setup(q, 48'h0014_0000_0000 + 48'(q) * 48'h1_0000, 8);
+    reg_write(IRQ_ENABLE, 2);
+    reg_write(CONTROL, 1);
+  endtask
+
+  // A write of 1 to an error bit is swept over the response that sets it. The bit either stays
+  // set or, where the write came after the event, irq must have shown the bit before it cleared.
+  // The sweep must give both outcomes, so one step puts the write on the event's own cycle.
+  task automatic error_clear_sweep(input string name, input logic [15:0] status_addr,
+                                   input logic [31:0] status_bit, input logic [15:0] clear_addr,
+                                   input logic [31:0] clear_value, input bit fetch_error);
+    int stayed = 0;
+    int cleared = 0;
+    logic [31:0] value;
+    for (int clear_wait = 10; clear_wait <= 32; clear_wait++) begin
+      restart_front_end();
+      if (fetch_error) begin
+        fetch_stall = 1'b1;
+        fetch_fail[ring_base[1]] = 1'b1;
+      end else begin
+        cpl_stall = 1'b1;
+        cpl_fail_next = 1'b1;
+      end
+      post(1, 1, 8'h00);
+      wait_cycles(150);
+      if (irq) fail($sformatf("%s: irq high before the error response", name));
+      irq_seen = 1'b0;
+      place_write_and_release(clear_wait, 20, clear_addr, clear_value);
+      wait_cycles(20);
+      reg_read(status_addr, value);
+      if ((value & status_bit) != 0) begin
+        stayed++;
+      end else begin
+        cleared++;
+        if (!irq_seen)
+          fail($sformatf("%s: error lost, write %0d steps after the start", name, clear_wait));
+      end
+      if (irq !== ((value & status_bit) != 0))
+        fail($sformatf("%s: irq %b with the bit %0d", name, irq, (value & status_bit) != 0));
+    end
+    $display("%s: bit kept in %0d steps, cleared after the event in %0d", name, stayed, cleared);
+    if (stayed == 0 || cleared == 0) fail($sformatf("%s: the sweep did not cross the error", name));
+    fetch_stall = 1'b0;
+    cpl_stall   = 1'b0;
+    expected.delete();
+  endtask
+
+  task automatic test_error_clear_meet();
+    error_clear_sweep("GLOBAL_ERROR completion write error", GLOBAL_ERROR, 1, GLOBAL_ERROR, 1,
+                      1'b0);
+    error_clear_sweep("ring STATUS FETCH_ERROR", RING + 16'h20 + R_STATUS, 1,
+                      RING + 16'h20 + R_STATUS, 1, 1'b1);
+    error_clear_sweep("GLOBAL_ERROR queue fetch error", GLOBAL_ERROR, 32'h200, GLOBAL_ERROR,
+                      32'h200, 1'b1);
+  endtask
+
+  // An abort is swept in single steps over the end and the commit of its job. Killed must give a
+  // record with status aborted, refused the job's own result, and never two records.
+  task automatic test_abort_commit_meet();
+    int seq;
+    int outcome_count[4];
+    logic [31:0] value;
+    restart_front_end();
+    reg_write(IRQ_ENABLE, 0);
+    for (int abort_wait = 0; abort_wait <= 40; abort_wait++) begin
+      seq = ring_seq[0];
+      post(0, 1, 8'h04);
+      wait_cycles(100);
+      if (!was_dispatched(0, seq)) fail("job for the abort not dispatched");
+      done_hold = 1'b1;
+      cpl_req_open = 1'b1;
+      finish_job(0, seq);
+      wait_cycles(10);
+      place_write_and_release(abort_wait, 20, ABORT, 32'(seq) * 32'h1_0000);
+      reg_read(ABORT_STATUS, value);
+      if (value[31:2] != 0) fail($sformatf("ABORT_STATUS reads %h", value));
+      outcome_count[value[1:0]]++;
+      if (value[1:0] == ABORT_KILLED) set_kind(0, seq, K_KILL_ABORT);
+      else if (value[1:0] != ABORT_REFUSED)
+        fail($sformatf("abort at step %0d answered %0d", abort_wait, value[1:0]));
+      drain();
+      cpl_req_open = 1'b0;
+    end
+    $display("abort over the commit: %0d killed, %0d refused", outcome_count[ABORT_KILLED],
+             outcome_count[ABORT_REFUSED]);
+    if (outcome_count[ABORT_KILLED] == 0 || outcome_count[ABORT_REFUSED] == 0)
+      fail("the aborts did not straddle the commit");
   endtask
 
   string test_name;
@@ -1216,6 +1332,8 @@ module uln_job_fe_tb;
       case (test_name)
         "fe_harq_clear_meet": test_harq_clear_meet();
         "fe_irq_ack_meet": test_irq_ack_meet();
+        "fe_error_clear_meet": test_error_clear_meet();
+        "fe_abort_commit_meet": test_abort_commit_meet();
         default: fail($sformatf("no test named %s", test_name));
       endcase
       if (errors != 0) begin
