@@ -162,7 +162,9 @@ reserved. They read as zero and writes to them are ignored. Write-only
 registers read as zero. Reads of undefined offsets return zero and writes
 to them are ignored, both with an OKAY response. Read-only fields ignore
 writes. A read and a write that arrive in the same cycle are served write
-first, so the read returns the written value.
+first, so the read returns the written value. An error bit of GLOBAL_ERROR
+or of a ring's STATUS that is set in the same cycle as a write of 1 clears
+it stays set, so no error is lost.
 
 .. list-table::
    :header-rows: 1
@@ -665,7 +667,9 @@ an entry never waits.
 Entries keep their HARQ_INV_ENTRY position. A cleared position reads 0, and
 the lowest free position takes the next entry. A register clear and a new
 entry for the same process that meet in one cycle leave the entry in the
-table. All of this state returns to empty on reset.
+table. A clear that meets the table update of a kill on a process already in
+the table also leaves the process in the table, because the kill needs the
+entry as much as a new one. All of this state returns to empty on reset.
 
 Quiesce
 -------
@@ -733,6 +737,12 @@ Ordering
      - impossible while fewer than 65,536 descriptors have been posted since the job's, so the abort always names one job
    * - repeated LLRs for one circular-buffer position
      - added in window order, then stream order, saturating after each add
+   * - a HARQ_INV_CLEAR write and a kill that enters the same process
+     - the process stays in the table unless the clear comes after the entry
+   * - a write of 1 to IRQ_STATUS.COMPLETION and a record's write response
+     - the record counts after the acknowledgement
+   * - a write of 1 to an error bit of GLOBAL_ERROR or a ring's STATUS and the error that sets it
+     - the bit stays set
    * - two aborts in one cycle and other register accesses
      - AXI-Lite accesses are served one at a time, writes before reads in the same cycle
    * - completions of different jobs

@@ -910,6 +910,21 @@ a generator.
    * - ``fe_unit``
      - job front end
      - Register access, ring fetch in arbitration order, dispatch and completion records against the posted jobs, aborts, HARQ ownership and the invalid-process table, with models of the memory, the write engine and the pipeline. An access in the first cycle after reset, and a read arriving with a write returns the written value.
+   * - ``fe_harq_clear_meet``
+     - job front end
+     - A first transmission on process 40 is killed while a combining job waits for the process, and a HARQ_INV_CLEAR of 40 is placed from 3 cycles before to 4 cycles after the cycle in which the kill's table update would land, first with 40 out of the table and then with 40 already in it. The cycles are taken at the ports of ``uln_harq_lock`` (probe), where the delays of a kill and of a clear alone are measured first. The process must stay in the table, and the combining job must complete HARQ invalid, unless the clear lands after the entry, and then the table must be empty. The front end moves the commit behind a clear that arrives with it, so the two never land in one cycle here.
+   * - ``harq_lock_meet``
+     - job table and HARQ lock
+     - The same meeting with ``uln_job_table`` and ``uln_harq_lock`` driven on their own, the commit and the clear placed 2 cycles either side of one landing cycle, with the process out of the table and already in it. The process must stay in the table unless the clear lands after the entry, and the waiting combining job must not be dispatched while it is in the table.
+   * - ``fe_irq_ack_meet``
+     - job front end
+     - A write of 1 to IRQ_STATUS.COMPLETION placed from 2 cycles before to 2 cycles after a record's write response reaches ``uln_irq_coalesce`` (probe), with one completion already pending. With COAL_COUNT 1, a record in or after the acknowledgement's cycle must leave IRQ_PENDING 1, COMPLETION and ``irq`` set, and an earlier one none of them. With the count trigger off and COAL_TIMER 60, COMPLETION must rise as long after that record as after a record that meets nothing.
+   * - ``fe_error_clear_meet``
+     - job front end
+     - A write of 1 to GLOBAL_ERROR bit 0 swept in single cycles over a completion record's SLVERR response, and writes of 1 to a ring's STATUS.FETCH_ERROR and to its GLOBAL_ERROR queue bit swept over a descriptor read error, from reset each time. The bit must stay set or, where it was cleared, ``irq`` (ERROR enabled) must have shown it first, and the sweep must give both outcomes.
+   * - ``fe_abort_commit_meet``
+     - job front end
+     - An ABORT write swept in single cycles over the end and the commit of a running job, whose end is held and released at a fixed cycle. A killed answer must give one record with status aborted and a refused answer one record with the job's own result, and the sweep must give both.
    * - ``dma_unit``
      - data mover
      - Random traffic on every client in its own region against reference bytes, error responses on chosen pages, a kill of one slot with its requests queued while the other slots run, and reset in mid-traffic with a read and a write in the first cycle after it. The deepest use of the outstanding burst limit is reported.

@@ -1049,8 +1049,6 @@ module uln_job_fe_tb;
     reg_write(HARQ_INV_CLEAR, pid);
     expect_table('{}, "after a clear that meets no kill");
     clear_delay = vanish_at - clear_at;
-    $display("commit %0d entry %0d clear %0d removal %0d", lock_commit_at, appear_at, clear_at,
-             vanish_at);
     if (lock_commit_at < 0 || appear_at < 0 || clear_at < 0 || vanish_at < 0) begin
       fail("kill or clear of the calibration not seen at the HARQ lock");
     end
