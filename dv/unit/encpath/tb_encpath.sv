@@ -291,6 +291,16 @@ module tb_encpath #(
 
   assign kill = kill_req | error_seen;
 
+  // tokens change on the falling edge, and a transfer is seen through the flag sampled at the
+  // rising edge, so a ready that changes with rst_n in the same step cannot be misread
+  logic token_taken;
+  logic job_taken;
+
+  always @(posedge clk) begin
+    token_taken <= tb_blk.valid && tb_blk.ready;
+    job_taken   <= job_if.valid && job_if.ready;
+  end
+
   // segmentation stand-in: block tokens until the slot is killed, then the job end
   task automatic run_job(input int j, input bit immediate);
     int slot;
@@ -358,16 +368,6 @@ module tb_encpath #(
       send_token(TOK_JOB_END, slot, last, 8'(cases[j].end_status), 1'b0);
     end
   endtask
-
-  // tokens change on the falling edge, and a transfer is seen through the flag sampled at the
-  // rising edge, so a ready that changes with rst_n in the same step cannot be misread
-  logic token_taken;
-  logic job_taken;
-
-  always @(posedge clk) begin
-    token_taken <= tb_blk.valid && tb_blk.ready;
-    job_taken   <= job_if.valid && job_if.ready;
-  end
 
   task automatic send_token(input uln_tok_kind_e kind, input int slot,
                             input uln_blk_params_t params, input logic [7:0] end_status,
