@@ -67,6 +67,7 @@ module tb_done_arb;
     if (!rst_n) begin
       step <= 0;
       src_valid <= '0;
+      next_item <= '{0, 0};
       done.ready <= 1'b0;
     end else begin
       step <= step + 1;
@@ -175,7 +176,6 @@ module tb_done_arb;
     end
     void'($urandom(seed));
     for (int source = 0; source < 2; source++) begin
-      next_item[source]  = 0;
       taken_item[source] = 0;
       for (int i = 0; i < RESULTS; i++) begin
         sent[source].push_back(random_item());
