@@ -93,7 +93,7 @@ module uln_tb_cover #(
     end
   end
 
-  assign w_mid_id = (w_ids.size() != 0) ? w_ids[0] : '1;
+  always_comb w_mid_id = (w_ids.size() != 0) ? w_ids[0] : '1;
 
   // a master with one read ID keeps its bursts in order
   if (ID_ORDER) begin : g_order
