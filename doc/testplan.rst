@@ -44,7 +44,7 @@ Testbench
      - ``dv/tb/uln_tb_dpi.c``
      - header constants, descriptor packing, record unpacking, vector parsing
    * - probe
-     - ``dv/tb/uln_tb_probe.svh``
+     - ``dv/tb/uln_tb_design_probe.sv``
      - every read of design state through the hierarchy (see Probe below)
 
 The memory model accepts each channel with a programmable ready
@@ -186,10 +186,13 @@ Probe
 -----
 
 Some tests need the order of two events inside the design, which the ports
-do not show. They read design state through ``dv/tb/uln_tb_probe.svh``, which
-holds every hierarchical name that the top-level tests use, so a rename in
-the RTL is fixed in that file alone. The bound checkers and cover modules
-are not part of it.
+do not show. They read design state through ``dv/tb/uln_tb_design_probe.sv``,
+which holds every hierarchical name that the top-level tests use, so a rename
+in the RTL is fixed in that file alone. The module is instantiated in the
+testbench top and hands the tests an object of a class declared inside it,
+which implements ``uln_tb_probe`` of the testbench package, because a
+package may not hold hierarchical names. The bound checkers and cover
+modules are not part of it.
 
 .. list-table::
    :header-rows: 1

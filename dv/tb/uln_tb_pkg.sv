@@ -100,6 +100,47 @@ package uln_tb_pkg;
       "g"
   };
 
+  // encodings of uln_dec_core's state and uln_dec_seq's bank state
+  localparam int CORE_STATE_DECODE = 3;
+  localparam int BANK_STATE_FREE = 0;
+  localparam int BANK_STATE_FILLING = 1;
+
+  // design state as uln_tb_design_probe reports it
+  typedef struct {
+    bit start;
+    int start_slot;
+    int start_block;
+    bit result;
+    int result_slot;
+    int result_block;
+    bit dropped;
+    bit idle;
+    bit decoding;
+    bit retry;
+    int slot;
+    int bank_state[2];
+  } uln_tb_core_view_t;
+
+  typedef struct {
+    bit command;
+    longint unsigned llr_addr;
+    int core;
+    int bank;
+    int slot;
+    bit path_loaded;
+    bit bank_handed;
+  } uln_tb_fill_view_t;
+
+  // reads of design state, written out in uln_tb_design_probe
+  virtual class uln_tb_probe;
+    pure virtual function uln_tb_core_view_t core_view(int core);
+    pure virtual function uln_tb_fill_view_t fill_view();
+    pure virtual function bit table_abort_kill(int slot);
+    pure virtual function bit table_bus_error(int slot);
+    pure virtual function bit data_read_error(int slot);
+    pure virtual function bit data_write_error(int slot);
+  endclass
+
   `include "uln_tb_mem.svh"
 
   // one store per memory model, shared by the port model and the tests

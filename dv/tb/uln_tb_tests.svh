@@ -4,12 +4,14 @@ class uln_tb_tests;
   localparam bit [31:0] PENDING_VALID = 32'h0000_8000;
 
   uln_tb_env env;
+  uln_tb_probe probe;
   string cases_dir = "dv/tests/cases";
   string bulk_dir = "build/model/vectors";
   uln_tb_vec loaded[string][$];
 
-  function new(uln_tb_env env);
+  function new(uln_tb_env env, uln_tb_probe probe);
     this.env = env;
+    this.probe = probe;
     void'($value$plusargs("cases=%s", cases_dir));
     void'($value$plusargs("bulk=%s", bulk_dir));
   endfunction
@@ -51,8 +53,6 @@ class uln_tb_tests;
       end
     endcase
   endtask
-
-  `include "uln_tb_probe.svh"
 
   // tests by area
   `include "uln_tb_tests_harq.svh"
@@ -437,7 +437,7 @@ class uln_tb_tests;
     end
   endfunction
 
-  function string order_text(ref int order[$]);
+  function string order_text(const ref int order[$]);
     string text = "";
     foreach (order[i]) text = {text, $sformatf("%0d", order[i])};
     return text;

@@ -43,11 +43,11 @@
 
   function void sample_cores();
     uln_tb_core_view_t view[DEC_CORES];
-    uln_tb_fill_view_t fill = fill_view();
+    uln_tb_fill_view_t fill = probe.fill_view();
     longint unsigned now = env.cycle();
     int held = 0;
     int loaded = 0;
-    for (int k = 0; k < DEC_CORES; k++) view[k] = core_view(k);
+    for (int k = 0; k < DEC_CORES; k++) view[k] = probe.core_view(k);
 
     // fills as they are handed to the input path
     if (fill.command) begin
@@ -306,7 +306,7 @@
     env.check(env.data_mem.open_reads() == 0 && env.data_mem.open_writes() == 0,
               "memory model ports kept bursts through reset");
     for (int k = 0; k < DEC_CORES; k++) begin
-      uln_tb_core_view_t view = core_view(k);
+      uln_tb_core_view_t view = probe.core_view(k);
       env.check(
           view.idle && !view.result && view.bank_state[0] == BANK_STATE_FREE &&
                 view.bank_state[1] == BANK_STATE_FREE,
@@ -429,7 +429,7 @@
   longint unsigned banks_handed[$];
 
   function void sample_fill();
-    uln_tb_fill_view_t fill = fill_view();
+    uln_tb_fill_view_t fill = probe.fill_view();
     longint unsigned now = env.cycle();
     if (fill.command) fill_commands.push_back(now);
     if (fill.path_loaded) path_loaded.push_back(now);

@@ -352,9 +352,9 @@
       forever begin
         @(posedge env.axil.vif.clk);
         for (int s = 0; s < env.slots; s++) begin
-          if (table_bus_error(s) && error_at == 0) error_at = env.cycle();
-          if (table_abort_kill(s) && abort_at == 0) abort_at = env.cycle();
-          if (data_read_error(s) && data_write_error(s)) read_write_met = 1;
+          if (probe.table_bus_error(s) && error_at == 0) error_at = env.cycle();
+          if (probe.table_abort_kill(s) && abort_at == 0) abort_at = env.cycle();
+          if (probe.data_read_error(s) && probe.data_write_error(s)) read_write_met = 1;
         end
       end
     join_none

@@ -115,6 +115,8 @@ module uln_tb_top
       .irq(axil.irq)
   );
 
+  uln_tb_design_probe u_probe ();
+
   uln_tb_axi_mem #(
       .NAME("data")
   ) u_data_mem (
@@ -159,7 +161,7 @@ module uln_tb_top
     void'($value$plusargs("cycles=%d", cycle_limit));
 
     env   = new(driver, LANES, JOB_SLOTS, ENCODER_EN, HARQ_EN, RETRY_EN);
-    tests = new(env);
+    tests = new(env, u_probe.probe);
     tests.run(test);
     env.finish();
   end
