@@ -132,6 +132,40 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl -Iinclude rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f --top-module uln_top $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -q -f rtl/uln_top.f --top uln_top $(addprefix -G,$(PARAMS_$*))
 
+# slang reads each testbench with the files and parameters of its build, at 32 lanes where the build
+# takes a lane count, so that a bench only Verilator accepts fails lint. lint-dma and lint-fe read
+# the data mover and front end benches.
+LINT_TB_top = -I$(TB_DIR) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(filter %.sv,$(TB_SOURCES)) \
+	$(TB_AXI_CHK_FILES) --top uln_tb_top $(TB_PARAMS) -GLANES=32
+LINT_TB_chan_mem = $(addprefix -f ,$(CHAN_MEM_LISTS)) $(CHAN_MEM_BENCH) --top tb_chan_mem
+LINT_TB_core = $(addprefix -f ,$(CORE_LISTS)) -f rtl/chk/datapath_chk.f $(CORE_TB) --top tb_core -GLANES=32
+$(foreach unit,shifter cnu chan,$(eval LINT_TB_datapath_$(unit) = $(addprefix -f ,$(DATAPATH_LISTS)) \
+	$(DATAPATH_REF_$(unit)) dv/unit/datapath/datapath_$(unit)_bench.sv $(DATAPATH_VERDICT) \
+	dv/unit/datapath/tb_datapath_$(unit).sv --top tb_datapath_$(unit)))
+LINT_TB_enc = $(addprefix -f ,$(ENC_LISTS)) $(ENC_TB) --top tb_enc_core -GLANES=32
+LINT_TB_encpath = $(filter -I%,$(ENCPATH_VFLAGS)) $(ENCPATH_DESIGN) $(ENCPATH_TB) --top tb_encpath
+LINT_TB_encpath_seg = $(filter -I%,$(ENCPATH_VFLAGS)) $(ENCPATH_DESIGN) $(ENCPATH_SEG_FILES) $(ENCPATH_TB) \
+	--top tb_encpath -GSEG_CALC=1
+LINT_TB_harq = $(filter -I%,$(HARQ_VFLAGS)) $(addprefix -f ,$(HARQ_LISTS)) --top tb_harq_unit -GLANES=32
+LINT_TB_rr = $(addprefix -f ,$(RR_LISTS)) --top tb_rr_unit -GLANES=32
+LINT_TB_done_arb = -f rtl/uln.f $(DONE_ARB_FILES) --top tb_done_arb
+LINT_TB_seg_crc = rtl/seg/uln_crc.sv dv/unit/seg/tb_seg_crc.sv --top tb_seg_crc
+LINT_TB_seg_calc = $(SEG_SOURCES) dv/unit/seg/tb_seg_calc.sv --top tb_seg_calc
+LINT_TB_seg_chain = $(SEG_SOURCES) dv/unit/seg/tb_seg_chain.sv --top tb_seg_chain -GNUM_CORES=$(SEG_CHAIN_CORES)
+# The RTL core at its default 32 lanes stands in for the netlist. The bench sets a time scale for
+# the cell models and the RTL has none, which slang refuses unless given a default.
+LINT_TB_gate = --timescale 1ns/10ps $(RTL_FILES) rtl/top/uln_core_top.sv dv/gate/tb_core_gate.sv \
+	--top tb_core_gate -GLANES=32
+
+LINT_TBS := top chan_mem core datapath_shifter datapath_cnu datapath_chan enc encpath encpath_seg harq rr \
+	done_arb seg_crc seg_calc seg_chain gate
+
+.PHONY: $(addprefix lint-tb-,$(LINT_TBS))
+lint: $(addprefix lint-tb-,$(LINT_TBS))
+
+$(addprefix lint-tb-,$(LINT_TBS)): lint-tb-%:
+	$(SLANG) -q -Irtl -Iinclude $(LINT_TB_$*)
+
 # yosys reads the design and refuses latches, loops, undriven and multiply driven nets; CI reads the
 # 32-lane build because the flattened 384-lane check takes over a quarter of an hour
 ELAB_LANES ?= 32
