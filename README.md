@@ -78,7 +78,7 @@ Icarus Verilog.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on each build with one option left out |
+| `make lint` | Verilator `-Wall` and slang on the default build and on each build with one option left out, and slang on every testbench with the files and parameters of its build, at 32 lanes |
 | `make elab` | Yosys reads the 32-lane build and refuses latches, loops, undriven and multiply driven nets (`ELAB_LANES=384` for the full size) |
 | `make test` | every unit, top-level and model test and the short proofs, ending with `N passed, N failed` |
 | `make run-<test>` | one test, for example `make run-tb_throughput` |
@@ -136,7 +136,6 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - A HARQ process released between the holder's last response and the issue of its record would pass the tests, because the ports do not show the issue and no test kills a holder there.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_design_probe.sv`, because the ports do not show what they check.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
-- slang rejects three testbench files that Verilator builds (a dynamic type outside a procedure in `uln_tb_cover.sv`, a use before declaration in `tb_encpath.sv`, a variable written by two processes in `tb_done_arb.sv`), because the lint runs slang on the RTL only.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
