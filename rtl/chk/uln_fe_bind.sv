@@ -76,4 +76,28 @@ bind uln_job_fe uln_fe_chk #(
     .harq_full_event(u_harq_lock.full_event)
 );
 
+bind uln_job_fe uln_harq_hold_chk #(
+    .HARQ_EN(HARQ_EN)
+) u_harq_hold_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .copy_valid(u_harq_lock.copy_valid),
+    .copy_slot(u_harq_lock.copy_slot),
+    .copy_opcode(u_harq_lock.copy_job.desc.opcode),
+    .copy_harq_en(u_harq_lock.copy_job.desc.harq_en),
+    .copy_pid(u_harq_lock.copy_job.desc.harq_pid),
+    .copy_aborted(u_harq_lock.copy_aborted),
+    .dispatch_valid(dispatch.valid),
+    .dispatch_ready(dispatch.ready),
+    .dispatch_slot(dispatch.slot),
+    .dispatch_opcode(dispatch.job.desc.opcode),
+    .dispatch_harq_en(dispatch.job.desc.harq_en),
+    .dispatch_pid(dispatch.job.desc.harq_pid),
+    .dispatch_allow(u_harq_lock.dispatch_allow),
+    .record_valid(cpl_wr.req_valid),
+    .record_slot(cpl_wr.req_slot),
+    .commit_valid(u_harq_lock.commit_valid),
+    .commit_slot(u_harq_lock.commit_slot)
+);
+
 `default_nettype wire

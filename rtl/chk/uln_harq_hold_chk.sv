@@ -1,0 +1,145 @@
+`default_nettype none
+
+module uln_harq_hold_chk
+  import uln_pkg::*;
+#(
+    parameter bit HARQ_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // copy into a slot, at the lock
+    input logic copy_valid,
+    input logic [SLOT_W-1:0] copy_slot,
+    input logic [3:0] copy_opcode,
+    input logic copy_harq_en,
+    input logic [HARQ_PID_W-1:0] copy_pid,
+    input logic copy_aborted,
+
+    // dispatch
+    input logic dispatch_valid,
+    input logic dispatch_ready,
+    input logic [SLOT_W-1:0] dispatch_slot,
+    input logic [3:0] dispatch_opcode,
+    input logic dispatch_harq_en,
+    input logic [HARQ_PID_W-1:0] dispatch_pid,
+    input logic [MAX_JOB_SLOTS-1:0] dispatch_allow,
+
+    // record issue and the commit seen by the lock
+    input logic record_valid,
+    input logic [SLOT_W-1:0] record_slot,
+    input logic commit_valid,
+    input logic [SLOT_W-1:0] commit_slot
+);
+
+  logic [MAX_JOB_SLOTS-1:0] harq_job;
+  logic [HARQ_PID_W-1:0] pid[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] holding;
+  logic [MAX_JOB_SLOTS-1:0] aborted_holder;
+  logic [MAX_JOB_SLOTS-1:0] waiting;
+  logic [MAX_JOB_SLOTS-1:0] open_slot;
+  logic [MAX_JOB_SLOTS-1:0] copied_before[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] release_now;
+  logic dispatch_fire;
+  logic dispatch_harq;
+  logic copy_harq;
+
+  function automatic logic is_harq_job(logic [3:0] opcode, logic harq_en);
+    return HARQ_EN && opcode == OP_DECODE && harq_en;
+  endfunction
+
+  assign dispatch_fire = dispatch_valid && dispatch_ready;
+  assign dispatch_harq = is_harq_job(dispatch_opcode, dispatch_harq_en);
+  assign copy_harq = is_harq_job(copy_opcode, copy_harq_en);
+
+  // The completion unit commits a record one cycle before the registered request reaches the
+  // data mover, so a hold ends at the commit or at the request, whichever comes first. The
+  // commit itself is tied to the request below.
+  always_comb begin
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      release_now[s] = (record_valid && record_slot == SLOT_W'(s))
+          || (commit_valid && commit_slot == SLOT_W'(s));
+    end
+  end
+
+  // holders of each slot, from dispatch (or from the copy of a job aborted while pending) to the
+  // issue of its record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      harq_job <= '0;
+      holding <= '0;
+      aborted_holder <= '0;
+      waiting <= '0;
+      open_slot <= '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        pid[s] <= '0;
+        copied_before[s] <= '0;
+      end
+    end else begin
+      holding <= holding & ~release_now;
+      aborted_holder <= aborted_holder & ~release_now;
+      waiting <= waiting & ~release_now;
+      open_slot <= open_slot & ~release_now;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        copied_before[s] <= copied_before[s] & ~release_now;
+      end
+
+      if (copy_valid) begin
+        harq_job[copy_slot] <= copy_harq;
+        pid[copy_slot] <= copy_pid;
+        open_slot[copy_slot] <= 1'b1;
+        copied_before[copy_slot] <= open_slot & ~release_now;
+        waiting[copy_slot] <= !copy_aborted;
+        holding[copy_slot] <= copy_aborted && copy_harq;
+        aborted_holder[copy_slot] <= copy_aborted && copy_harq;
+      end
+
+      if (dispatch_fire) begin
+        waiting[dispatch_slot] <= 1'b0;
+        holding[dispatch_slot] <= dispatch_harq;
+      end
+    end
+  end
+
+  // slots other than s that hold process p; a job aborted while pending only counts for the
+  // jobs copied after it
+  function automatic logic [MAX_JOB_SLOTS-1:0] holders_of(logic [HARQ_PID_W-1:0] wanted,
+                                                          int unsigned s);
+    logic [MAX_JOB_SLOTS-1:0] found;
+    for (int t = 0; t < MAX_JOB_SLOTS; t++) begin
+      found[t] = holding[t] && harq_job[t] && pid[t] == wanted && t != s
+          && (!aborted_holder[t] || copied_before[s][t]);
+    end
+    return found;
+  endfunction
+
+  logic [MAX_JOB_SLOTS-1:0] dispatch_blockers;
+
+  assign dispatch_blockers = holders_of(dispatch_pid, int'(dispatch_slot));
+
+  // a HARQ job is dispatched only while no other job holds its process
+  a_harq_dispatch_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_fire && dispatch_harq |-> dispatch_blockers == '0);
+
+  // the lock lets a waiting job go only when every other dispatched holder has issued its record
+  for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_slot
+    logic [MAX_JOB_SLOTS-1:0] blockers;
+
+    assign blockers = holders_of(pid[s], s) & ~aborted_holder;
+
+    a_harq_allow_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[s] && harq_job[s] && dispatch_allow[s] |-> blockers == '0);
+  end
+
+  // every commit the lock sees is followed by its record's request in the next cycle
+  a_harq_commit_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |=> record_valid && record_slot == $past(
+      commit_slot
+  ));
+
+endmodule
+
+`default_nettype wire
