@@ -7,8 +7,8 @@ harq-cases: $(TB_HARQ_CASES)
 $(TB_HARQ_CASES) &: $(MODEL_SRC) $(MODEL_SCHEDULE)
 	$(PYTHON) -m dv.model.gen --set harq --out $(TB_CASES)
 
-TB_HARQ_TESTS := harq_combine harq_rv_mid harq_corners harq_lock harq_abort harq_inv_full \
-	harq_bus_error harq_reset
+TB_HARQ_TESTS := harq_combine harq_rv_mid harq_corners harq_lock harq_abort harq_kill_window \
+	harq_inv_full harq_bus_error harq_reset
 TB_HARQ_LARGE_TESTS := harq_multiblock
 
 TESTS += $(addprefix tb_,$(TB_HARQ_TESTS) $(TB_HARQ_LARGE_TESTS)) tb_harq_none

@@ -6,6 +6,7 @@
       "harq_corners": test_harq_corners();
       "harq_lock": test_harq_lock();
       "harq_abort": test_harq_abort();
+      "harq_kill_window": test_harq_kill_window();
       "harq_inv_full": test_harq_inv_full();
       "harq_bus_error": test_harq_bus_error();
       "harq_reset": test_harq_reset();
@@ -366,6 +367,105 @@
     env.harq_mem.write_bytes(env.harq_base + 21 * env.harq_stride, pair[0].harq);
     env.post(harq_job(pair[1], 3, 21, "combining after HARQ_INV_CLEAR"));
     env.drain(200_000, "combining after HARQ_INV_CLEAR");
+  endtask
+
+  // One payload beat and no reports, so the held payload response is the holder's last. The
+  // completion ring is disabled before that response is let go, so the record cannot be issued
+  // and the holder stays in the window between its last response and its record.
+  task automatic harq_kill_in_window(uln_tb_job holder, uln_tb_job behind, string what,
+                                     output longint unsigned entered);
+    uln_tb_hold payload;
+    longint unsigned start;
+    int outcome;
+
+    holder.overrides["report"] = 0;
+    holder.out_align = 0;
+    env.post(holder, 0);
+    payload = env.data_mem.add_hold(1, 4, holder.out_addr, holder.out_addr + holder.out_bytes,
+                                    2'b00);
+    env.advance(holder.queue_id);
+    harq_wait_reads(holder);
+    env.post(behind);
+
+    start = env.cycle();
+    while (!payload.waiting && env.cycle() - start < 200_000) env.wait_cycles(1);
+    env.check(payload.waiting, $sformatf("%s: the holder's payload write never arrived", what));
+    env.check(env.harq_mem.open_writes() == 0 && harq_first_burst(holder, 1, holder.post_cycle) != 0,
+              $sformatf("%s: the holder's write-back is not complete at its payload write", what));
+    env.write_reg("ULN_REG_CPL_CTRL", 0);
+    env.data_mem.release_hold(payload, 1);
+    start = env.cycle();
+    while (payload.answered == 0 && env.cycle() - start < 10_000) env.wait_cycles(1);
+    env.wait_cycles(20);
+    entered = env.cycle();
+    env.check(payload.answered != 0 && env.data_mem.open_writes() == 0 &&
+              env.data_mem.open_reads() == 0 && env.harq_mem.open_writes() == 0,
+              $sformatf("%s: the holder still has bursts open in the window", what));
+    env.check(holder.record_request == 0 && !holder.done, $sformatf(
+              "%s: the holder's record was written with the completion ring disabled", what));
+
+    env.abort(holder.queue_id, holder.seq, outcome);
+    env.check(outcome == int'(hdr("ULN_ABORT_KILLED")), $sformatf(
+              "%s: abort in the window gave outcome %0d, killed expected", what, outcome));
+
+    // the job behind must not start while the holder's record waits, and the holder's own soft
+    // bursts are all answered by now, so any burst on the process from here on is the later job's
+    env.wait_cycles(3000);
+    env.check(behind.in_region.reads == 0 && harq_first_burst(behind, 0, entered) == 0
+              && harq_first_burst(behind, 1, entered) == 0, $sformatf(
+              "%s: the job behind moved data while the killed holder's record waited", what));
+    $display("[%0d] %s: holder's payload response at %0d, abort at %0d, job behind read %0d LLR bursts",
+             env.cycle(), what, payload.answered, entered, behind.in_region.reads);
+
+    env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
+    env.drain(400_000, what);
+    env.check(holder.record_request != 0 && (!behind.done || behind.record_request >
+              holder.record_request), $sformatf(
+              "%s: record of the job behind at %0d, killed holder's record at %0d", what,
+              behind.record_request, holder.record_request));
+    env.data_mem.holds.delete();
+  endtask
+
+  // a holder killed after its last response and before its record, with the next job of the
+  // process queued on another ring
+  task automatic test_harq_kill_window();
+    localparam int PROCESS = 40;
+    uln_tb_vec pair[$];
+    uln_tb_job holder;
+    uln_tb_job behind;
+    longint unsigned entered;
+    longint unsigned first_write;
+    harq_vectors("harq.vec", 10, pair);
+    env.data_mem.set_quiet();
+    env.harq_mem.set_quiet();
+    harq_start(pair[0], 8'h0F);
+
+    // a combining job behind must find the process invalid
+    holder = harq_job(pair[0], 0, PROCESS, "first transmission killed in the record window");
+    harq_expect_kill(holder, int'(hdr("ULN_ST_ABORTED")));
+    behind = harq_job(pair[1], 1, PROCESS, "combining behind the killed holder");
+    harq_expect_invalid(behind);
+    harq_kill_in_window(holder, behind, "combining job behind", entered);
+    harq_table('{PROCESS}, "after the kill in the window");
+
+    // a first transmission behind starts only after the holder's record
+    holder = harq_job(pair[0], 2, PROCESS + 1, "second holder killed in the record window");
+    harq_expect_kill(holder, int'(hdr("ULN_ST_ABORTED")));
+    behind = harq_job(pair[0], 3, PROCESS + 1, "first transmission behind the killed holder");
+    harq_kill_in_window(holder, behind, "first transmission behind", entered);
+    first_write = harq_first_burst(behind, 1, entered);
+    env.check(first_write > holder.record_request, $sformatf(
+              "first transmission behind: first HARQ write at %0d, holder's record address at %0d",
+              first_write, holder.record_request));
+    harq_table('{PROCESS}, "after the first transmission behind the kill");
+
+    // the buffer the first transmission left combines as the model says
+    env.post(harq_job(pair[1], 3, PROCESS + 1, "combining after the first transmission"));
+    env.drain(200_000, "combining after the kill in the window");
+    env.check(env.harq_window_touches == 0, $sformatf(
+              "%0d HARQ accesses fell between a holder's last response and its record address",
+              env.harq_window_touches));
+    harq_table('{PROCESS}, "at the end");
   endtask
 
   // eight entries fill the table, a ninth holds its completion back until one is cleared
