@@ -141,8 +141,28 @@ design that released the process between the holder's last response and the
 issue changes no data, because every write of the holder already has its
 response, and it differs from the specification only when the holder is
 killed inside the window, where the later job must complete HARQ invalid.
-No test aborts a holder inside the window. The window itself is reached
-by ``tb_harq_record_window``.
+``tb_spec_abort_finished`` and ``tb_harq_kill_window`` abort a holder
+there. The window itself is reached by ``tb_harq_record_window``.
+
+Because the ports cannot place the issue, the rule is also checked inside
+the front end by ``uln_harq_hold_chk``, which is bound to ``uln_job_fe`` and
+runs in every top-level test and in ``fe_unit``. It follows each slot from
+the copy of its job through the dispatch handshake to the record's commit at
+``uln_harq_lock`` or the record's request on the completion write client,
+whichever comes first. The commit is registered, so the request follows it
+in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_harq_dispatch_free``
+     - a HARQ job is dispatched only while no other job holds its process. A job aborted while pending holds it from its copy, against the jobs copied after it.
+   * - ``a_harq_allow_free``
+     - ``dispatch_allow`` of a waiting HARQ job stays low while another dispatched job holds its process
+   * - ``a_harq_commit_request``
+     - every commit that the lock sees is followed in the next cycle by the record request of the same slot
 
 The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
 because the header's ``ULN_ENTRY_VALID`` is bit 31, which only fits
@@ -625,6 +645,11 @@ bare build or the build without retry.
      - Abort of a first transmission on process 20 while its write-back is open, with a combining job queued behind it (HARQ invalid, no data moved, HARQ_INVALID set on the aborted job). A first transmission clears the entry and a combination decodes. Abort on process 21 while the LLRs are read and before any HARQ write, a combining job completing HARQ invalid, HARQ_INV_CLEAR, and a combination over a soft buffer loaded by the testbench.
      - ``c_kill_writeback``, ``c_kill_pass``, ``c_kill_harq_job``, ``c_abort_before_harq_write``
      - R2, R12, abort while HARQ write-back is in flight
+   * - ``tb_harq_kill_window``
+     - 32
+     - A first transmission on process 40 writes one payload beat and no reports, and its payload response is held while a combining job on process 40 waits in another ring. The completion ring is disabled, the response is released and the holder is aborted with no burst open, so it is killed between its last response and its record. For 3,000 cycles the waiting job must read no LLR and make no HARQ burst. With the ring enabled again the holder completes aborted with HARQ_INVALID, the combining job completes HARQ invalid after the holder's record and moves no data, and the table holds process 40. The same is done on process 41 with a first transmission waiting, whose first HARQ write must follow the holder's record address. It decodes as the model and removes process 41 from the table, and a combining job on process 41 then matches the model, soft buffer included. No access may fall in the window that the ports cannot resolve.
+     -
+     - R2, HARQ ownership, abort of a holder after its last response
    * - ``tb_harq_inv_full``
      - 32
      - Nine first transmissions killed by LLR read errors on processes 30 to 38. After eight the table is full, the ninth completion waits with GLOBAL_ERROR bit 1, IRQ_STATUS.HARQ_INV_FULL and ``irq`` set, and is written after one HARQ_INV_CLEAR. Both bits clear by W1C, and a clear of an absent process changes nothing.

@@ -133,7 +133,6 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - The top without its cores is larger than either core. Combining 64 lanes per beat in the HARQ pass and realigning read data once on the shared R channel would shrink it, and neither is done.
 - The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384.
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
-- A HARQ process released between the holder's last response and the issue of its record would pass the tests, because the ports do not show the issue and no test kills a holder there.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_probe.svh`, because the ports do not show what they check.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
 - slang rejects three testbench files that Verilator builds (a dynamic type outside a procedure in `uln_tb_cover.sv`, a use before declaration in `tb_encpath.sv`, a variable written by two processes in `tb_done_arb.sv`), because the lint runs slang on the RTL only.
