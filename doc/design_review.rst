@@ -24,7 +24,7 @@ run that covers the fix.
      - A first transmission on process 5 is aborted halfway through its write-back while a combining job on process 5 waits. The combining job is dispatched on release and mixes two transport blocks.
      - high
      - Invalid-process table in the HARQ lock. A combining job on an entered process completes as HARQ invalid.
-     - ``tb_harq_abort`` (abort while write-back is held open with a combining job queued behind it, which completes HARQ invalid, then a clearing first transmission), ``tb_harq_inv_full``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_held`` and ``tb_harq_pending_abort_sequence`` (a HARQ job aborted while pending holds its process until its record, so a combining job behind it completes HARQ invalid), ``fe_unit``, ``formal_harq_lock``
+     - ``tb_harq_abort`` (abort while write-back is held open with a combining job queued behind it, which completes HARQ invalid, then a clearing first transmission), ``tb_harq_inv_full``, ``tb_harq_pending_abort``, ``tb_harq_pending_abort_behind``, ``tb_harq_pending_abort_held`` and ``tb_harq_pending_abort_sequence`` (a HARQ job aborted while pending holds its process until its record, so a combining job behind it completes HARQ invalid), ``tb_spec_abort_finished`` and ``tb_harq_kill_window`` (a holder aborted after its last response and before its record, with a combining job or a first transmission queued), ``uln_harq_hold_chk`` in every top-level test, ``fe_unit``, ``formal_harq_lock``
    * - R3
      - Reset falls after 20 of 64 W beats. The interconnect waits for 44 beats and stale responses return under reused IDs after reset.
      - high
@@ -69,7 +69,7 @@ run that covers the fix.
      - At 32 LLRs per cycle one bank fills within half a block time only up to E of about 34,000, and a CSI byte per LLR needs 85 bytes per cycle.
      - medium
      - 64 LLRs per cycle through the input path and one CSI byte per modulation symbol in its own buffer.
-     - ``rr_unit`` (fill time 449 cycles at E = 25,344 and 1,153 at E = 64,000), ``tb_corner_csi``
+     - ``tb_fill_harq`` (mean interval between banks at most 1,476 cycles, half a block time, at E = 64,000 and 25,344), ``rr_unit`` (fill time 449 cycles at E = 25,344 and 1,153 at E = 64,000, measured without a bound), ``tb_corner_csi``
    * - R12
      - A first transmission on a process that holds an older transport block fails its first LLR read before any HARQ write. The process is not marked invalid and a later combining job adds the old soft bits.
      - high
