@@ -390,8 +390,9 @@
     start = env.cycle();
     while (!payload.waiting && env.cycle() - start < 200_000) env.wait_cycles(1);
     env.check(payload.waiting, $sformatf("%s: the holder's payload write never arrived", what));
-    env.check(env.harq_mem.open_writes() == 0 && harq_first_burst(holder, 1, holder.post_cycle) != 0,
-              $sformatf("%s: the holder's write-back is not complete at its payload write", what));
+    env.check(env.harq_mem.open_writes() == 0 &&
+              harq_first_burst(holder, 1, holder.post_cycle) != 0, $sformatf(
+              "%s: the holder's write-back is not complete at its payload write", what));
     env.write_reg("ULN_REG_CPL_CTRL", 0);
     env.data_mem.release_hold(payload, 1);
     start = env.cycle();
@@ -414,7 +415,7 @@
     env.check(behind.in_region.reads == 0 && harq_first_burst(behind, 0, entered) == 0
               && harq_first_burst(behind, 1, entered) == 0, $sformatf(
               "%s: the job behind moved data while the killed holder's record waited", what));
-    $display("[%0d] %s: holder's payload response at %0d, abort at %0d, job behind read %0d LLR bursts",
+    $display("[%0d] %s: holder's payload response at %0d, abort at %0d, %0d LLR reads behind",
              env.cycle(), what, payload.answered, entered, behind.in_region.reads);
 
     env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
