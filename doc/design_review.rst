@@ -44,7 +44,7 @@ run that covers the fix.
      - At pi/2-BPSK, BG1, Zc 384, runs hit one column on consecutive cycles and the second read sees stale data. With repetition the second run adds onto the previous block's contents.
      - high
      - 64-symbol windows and one run per cycle. The first write of a column replaces it with zero outside the run, and back-to-back writes of one column are forwarded.
-     - ``rr_unit`` (Qm 1 at Zc 384, QPSK repetition with E = 2(Ncb - F), forwarding paths hit about 6,000 times), ``tb_large`` (Qm 1 at Zc 384; no top-level vector has QPSK repetition at Zc 384)
+     - ``rr_unit`` (Qm 1 at Zc 384, QPSK repetition with E = 2(Ncb - F), forwarding paths hit about 6,000 times, reached as cover points ``c_forward_write`` and ``c_forward_prior``), ``tb_large`` (Qm 1 at Zc 384; no top-level vector has QPSK repetition at Zc 384)
    * - R7
      - The stop decision for layer L is registered after the next, shorter layer has written, and squashed reads leave scoreboard bits set, so the unload stalls.
      - high
