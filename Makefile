@@ -140,8 +140,8 @@ LINT_TB_top = -I$(TB_DIR) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(fil
 LINT_TB_chan_mem = $(addprefix -f ,$(CHAN_MEM_LISTS)) $(CHAN_MEM_BENCH) --top tb_chan_mem
 LINT_TB_core = $(addprefix -f ,$(CORE_LISTS)) -f rtl/chk/datapath_chk.f $(CORE_TB) --top tb_core -GLANES=32
 $(foreach unit,shifter cnu chan,$(eval LINT_TB_datapath_$(unit) = $(addprefix -f ,$(DATAPATH_LISTS)) \
-	$(DATAPATH_REF_$(unit)) dv/unit/datapath/datapath_$(unit)_bench.sv $(DATAPATH_VERDICT) \
-	dv/unit/datapath/tb_datapath_$(unit).sv --top tb_datapath_$(unit)))
+	$(DATAPATH_COMMON) $(DATAPATH_REF_$(unit)) dv/unit/datapath/datapath_$(unit)_bench.sv $(DATAPATH_TB) \
+	-DDATAPATH_BENCH=datapath_$(unit)_bench --top tb_datapath))
 LINT_TB_enc = $(addprefix -f ,$(ENC_LISTS)) $(ENC_TB) --top tb_enc_core -GLANES=32
 LINT_TB_encpath = $(filter -I%,$(ENCPATH_VFLAGS)) $(ENCPATH_DESIGN) $(ENCPATH_TB) --top tb_encpath
 LINT_TB_encpath_seg = $(filter -I%,$(ENCPATH_VFLAGS)) $(ENCPATH_DESIGN) $(ENCPATH_SEG_FILES) $(ENCPATH_TB) \
