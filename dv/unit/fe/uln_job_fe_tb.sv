@@ -339,6 +339,7 @@ module uln_job_fe_tb;
   int dispatch_log[$];
   bit pipe_stall = 1'b0;
   bit done_hold = 1'b0;
+  bit busy_off = 1'b0;
   int max_slots_used;
 
   always @(posedge clk) begin
@@ -391,7 +392,7 @@ module uln_job_fe_tb;
         done.slot   <= SLOT_W'(chosen);
         done.result <= result_of(pipe_tag[chosen]);
         pipe_active[chosen] = 1'b0;
-        busy_left[chosen]   = int'(pipe_tag[chosen][10:8]);
+        busy_left[chosen]   = busy_off ? 0 : int'(pipe_tag[chosen][10:8]);
       end
       for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
         if (!pipe_active[s] && busy_left[s] > 0 && s != chosen) begin
@@ -1199,13 +1200,6 @@ module uln_job_fe_tb;
     end
   endtask
 
-  // irq seen high since the last trial started
-  bit irq_seen;
-
-  always @(posedge clk) begin
-    if (rst_n && irq) irq_seen = 1'b1;
-  end
-
   task automatic restart_front_end();
     reset_block(3);
     expected.delete();
@@ -1220,55 +1214,190 @@ module uln_job_fe_tb;
     reg_write(CONTROL, 1);
   endtask
 
-  // A write of 1 to an error bit is swept over the response that sets it. The bit either stays
-  // set or, where the write came after the event, irq must have shown the bit before it cleared.
-  // The sweep must give both outcomes, so one step puts the write on the event's own cycle.
-  task automatic error_clear_sweep(input string name, input logic [15:0] status_addr,
-                                   input logic [31:0] status_bit, input logic [15:0] clear_addr,
-                                   input logic [31:0] clear_value, input bit fetch_error);
-    int stayed = 0;
-    int cleared = 0;
-    logic [31:0] value;
-    for (int clear_wait = 10; clear_wait <= 32; clear_wait++) begin
-      restart_front_end();
-      if (fetch_error) begin
-        fetch_stall = 1'b1;
-        fetch_fail[ring_base[1]] = 1'b1;
-      end else begin
-        cpl_stall = 1'b1;
-        cpl_fail_next = 1'b1;
-      end
-      post(1, 1, 8'h00);
-      wait_cycles(150);
-      if (irq) fail($sformatf("%s: irq high before the error response", name));
-      irq_seen = 1'b0;
-      place_write_and_release(clear_wait, 20, clear_addr, clear_value);
-      wait_cycles(20);
-      reg_read(status_addr, value);
-      if ((value & status_bit) != 0) begin
-        stayed++;
-      end else begin
-        cleared++;
-        if (!irq_seen)
-          fail($sformatf("%s: error lost, write %0d steps after the start", name, clear_wait));
-      end
-      if (irq !== ((value & status_bit) != 0))
-        fail($sformatf("%s: irq %b with the bit %0d", name, irq, (value & status_bit) != 0));
+  // the bit a sweep clears, with its event and the landing of the write, all taken at the ports
+  // of the unit that holds the bit
+  typedef enum int {
+    W_NONE,
+    W_CPL_ERROR,
+    W_FETCH_ERROR,
+    W_HARQ_FULL_ERROR,
+    W_HARQ_FULL_IRQ
+  } watch_e;
+
+  watch_e watch = W_NONE;
+  bit watch_last;
+  int watch_event_at;
+  int watch_clear_at;
+  int watch_rise_at;
+  int watch_fall_at;
+
+  function automatic bit watch_value(input watch_e kind);
+    case (kind)
+      W_CPL_ERROR: return dut.u_completion.cpl_write_error;
+      W_FETCH_ERROR: return dut.u_ring_fetch.fetch_error[1];
+      W_HARQ_FULL_ERROR: return dut.u_harq_lock.full_error;
+      W_HARQ_FULL_IRQ: return dut.u_irq_coalesce.irq_status[2];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic arm_watch(input watch_e kind);
+    watch = kind;
+    watch_last = watch_value(kind);
+    watch_event_at = -1;
+    watch_clear_at = -1;
+    watch_rise_at = -1;
+    watch_fall_at = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && watch != W_NONE) begin
+      bit value;
+      bit event_now;
+      bit clear_now;
+      value = watch_value(watch);
+      case (watch)
+        W_CPL_ERROR: begin
+          event_now = cpl_wr.done_valid && cpl_wr.done_error;
+          clear_now = dut.u_completion.cpl_error_clear;
+        end
+        W_FETCH_ERROR: begin
+          event_now = fetch_rd.rsp_valid && fetch_rd.rsp_ready && fetch_rd.rsp_error;
+          clear_now = dut.u_ring_fetch.fetch_error_clear[1];
+        end
+        W_HARQ_FULL_ERROR: begin
+          event_now = 1'b0;
+          clear_now = dut.u_harq_lock.full_error_clear;
+        end
+        default: begin
+          event_now = 1'b0;
+          clear_now = dut.u_irq_coalesce.harq_full_clear;
+        end
+      endcase
+      if (event_now && watch_event_at < 0) watch_event_at = cycle;
+      if (clear_now && watch_clear_at < 0) watch_clear_at = cycle;
+      if (value && !watch_last && watch_rise_at < 0) watch_rise_at = cycle;
+      if (!value && watch_last && watch_fall_at < 0) watch_fall_at = cycle;
+      watch_last = value;
     end
-    $display("%s: bit kept in %0d steps, cleared after the event in %0d", name, stayed, cleared);
-    if (stayed == 0 || cleared == 0) fail($sformatf("%s: the sweep did not cross the error", name));
+  end
+
+  // A write of 1 to an error bit is swept in single steps over the response that sets it. The
+  // first step puts the write far after the response and measures how long the event and the
+  // write take to show at the bit. A write that lands in or before the cycle in which the bit is
+  // set must leave it set to the end of the step. A later one must find the bit set from the
+  // event on and clear it exactly as it lands, and nothing else may clear it.
+  task automatic error_clear_trial(input string name, input watch_e kind,
+                                   input logic [15:0] status_addr, input logic [31:0] status_bit,
+                                   input logic [15:0] clear_addr, input logic [31:0] clear_value,
+                                   input int clear_wait, input int set_delay,
+                                   input int fall_delay, output int meeting);
+    bit fetch_error;
+    bit expect_set;
+    int set_at;
+    int landed;
+    logic [31:0] value;
+    fetch_error = kind == W_FETCH_ERROR;
+    restart_front_end();
+    if (fetch_error) begin
+      fetch_stall = 1'b1;
+      fetch_fail[ring_base[1]] = 1'b1;
+    end else begin
+      cpl_stall = 1'b1;
+      cpl_fail_next = 1'b1;
+    end
+    post(1, 1, 8'h00);
+    wait_cycles(150);
+    if (irq) fail($sformatf("%s: irq high before the error response", name));
+    arm_watch(kind);
+
+    // the ring fetches the descriptor again once the bit is cleared, and must then succeed
+    fork
+      begin
+        wait (watch_event_at >= 0);
+        fetch_fail.delete();
+      end
+    join_none
+    place_write_and_release(clear_wait, 20, clear_addr, clear_value);
+    wait_cycles(20);
+    reg_read(status_addr, value);
+    watch = W_NONE;
+    meeting = 1000;
+    if (watch_event_at < 0 || watch_clear_at < 0 || watch_rise_at < 0) begin
+      fail($sformatf("%s: event %0d, clear %0d or rise %0d not seen", name, watch_event_at,
+                     watch_clear_at, watch_rise_at));
+      return;
+    end
+    if (set_delay < 0) return;
+    set_at = watch_event_at + set_delay - 1;
+    landed = watch_clear_at + fall_delay - 1;
+    meeting = landed - set_at;
+    expect_set = meeting <= 0;
+    if (watch_rise_at != set_at + 1) begin
+      fail($sformatf("%s: bit rose %0d cycles after its event, %0d expected", name,
+                     watch_rise_at - watch_event_at, set_delay));
+    end
+    if (expect_set && watch_fall_at >= 0) begin
+      fail($sformatf("%s: write landing %0d cycles after the set, bit dropped %0d cycles after it",
+                     name, meeting, watch_fall_at - set_at));
+    end
+    if (!expect_set && watch_fall_at != landed + 1) begin
+      fail($sformatf("%s: write landing %0d cycles after the set, bit dropped at %0d, %0d expected",
+                     name, meeting, watch_fall_at - set_at, meeting + 1));
+    end
+    if (((value & status_bit) != 0) != expect_set) begin
+      fail($sformatf("%s: register reads %h with the write landing %0d cycles after the set",
+                     name, value, meeting));
+    end
+    if (irq !== expect_set)
+      fail($sformatf("%s: irq %b with the write landing %0d cycles after the set", name, irq,
+                     meeting));
+  endtask
+
+  task automatic error_clear_sweep(input string name, input watch_e kind,
+                                   input logic [15:0] status_addr, input logic [31:0] status_bit,
+                                   input logic [15:0] clear_addr, input logic [31:0] clear_value);
+    int set_delay;
+    int fall_delay;
+    int meeting;
+    int kept = 0;
+    int cleared = 0;
+    bit placed[int];
+    error_clear_trial(name, kind, status_addr, status_bit, clear_addr, clear_value, 60, -1, -1,
+                      meeting);
+    if (watch_fall_at < 0) begin
+      fail($sformatf("%s: a write long after the event did not clear the bit", name));
+      return;
+    end
+    set_delay = watch_rise_at - watch_event_at;
+    fall_delay = watch_fall_at - watch_clear_at;
+    $display("%s: bit set %0d cycles after its event and cleared %0d after the write", name,
+             set_delay, fall_delay);
+    for (int clear_wait = 10; clear_wait <= 32; clear_wait++) begin
+      error_clear_trial(name, kind, status_addr, status_bit, clear_addr, clear_value, clear_wait,
+                        set_delay, fall_delay, meeting);
+      if (meeting == 1000) break;
+      placed[meeting] = 1'b1;
+      if (meeting <= 0) kept++;
+      else cleared++;
+    end
+    $display("%s: bit kept in %0d steps, cleared after the event in %0d", name, kept, cleared);
+    for (int target = -2; target <= 2; target++) begin
+      if (!placed.exists(target))
+        fail($sformatf("%s: no write landed %0d cycles after the set", name, target));
+    end
     fetch_stall = 1'b0;
     cpl_stall   = 1'b0;
     expected.delete();
   endtask
 
   task automatic test_error_clear_meet();
-    error_clear_sweep("GLOBAL_ERROR completion write error", GLOBAL_ERROR, 1, GLOBAL_ERROR, 1,
-                      1'b0);
-    error_clear_sweep("ring STATUS FETCH_ERROR", RING + 16'h20 + R_STATUS, 1,
-                      RING + 16'h20 + R_STATUS, 1, 1'b1);
-    error_clear_sweep("GLOBAL_ERROR queue fetch error", GLOBAL_ERROR, 32'h200, GLOBAL_ERROR,
-                      32'h200, 1'b1);
+    error_clear_sweep("GLOBAL_ERROR completion write error", W_CPL_ERROR, GLOBAL_ERROR, 1,
+                      GLOBAL_ERROR, 1);
+    error_clear_sweep("ring STATUS FETCH_ERROR", W_FETCH_ERROR, RING + 16'h20 + R_STATUS, 1,
+                      RING + 16'h20 + R_STATUS, 1);
+    error_clear_sweep("GLOBAL_ERROR queue fetch error", W_FETCH_ERROR, GLOBAL_ERROR, 32'h200,
+                      GLOBAL_ERROR, 32'h200);
   endtask
 
   // An abort is swept in single steps over the end and the commit of its job. Killed must give a
@@ -1304,6 +1433,451 @@ module uln_job_fe_tb;
       fail("the aborts did not straddle the commit");
   endtask
 
+  // an abort and the copy of its job's descriptor into a slot, at the job table
+  int meet_seq = -1;
+  int abort_table_at;
+  int copy_at;
+
+  always @(posedge clk) begin
+    if (rst_n && meet_seq >= 0) begin
+      if (dut.u_job_table.abort_valid && dut.u_job_table.abort_queue == 0
+          && int'(dut.u_job_table.abort_seq) == meet_seq && abort_table_at < 0)
+        abort_table_at = cycle;
+      if (dut.u_job_table.copy_valid && dut.u_job_table.copy_job.queue_id == 0
+          && int'(dut.u_job_table.copy_job.seq) == meet_seq && copy_at < 0)
+        copy_at = cycle;
+    end
+  end
+
+  // The descriptor read of a held job is released at a fixed step and the abort is placed
+  // around the cycle in which the copy lands when nothing meets it. The front end may move the
+  // copy, so the outcome follows the order in which the two land at the table. An abort landing
+  // three or more cycles before the copy is decided before it and must be pending, one landing
+  // after the copy's cycle must kill the slot, and the others may give either. None may be
+  // refused, and the job must complete once as aborted, without dispatch when pending, leaving
+  // no pending-abort entry behind.
+  task automatic abort_copy_trial(input int abort_wait, input int copy_delay, output int placed,
+                                  output int landed, output logic [1:0] outcome);
+    int seq;
+    logic [31:0] value;
+    seq = ring_seq[0];
+    meet_seq = seq;
+    abort_table_at = -1;
+    copy_at = -1;
+    fetch_stall = 1'b1;
+    post(0, 1, 8'h04);
+    wait_cycles(100);
+    if (copy_at >= 0) fail("descriptor copied while its read was held");
+    place_write_and_release(abort_wait, 20, ABORT, 32'(seq) * 32'h1_0000);
+    reg_read(ABORT_STATUS, value);
+    outcome = value[1:0];
+    wait_cycles(60);
+    placed = 1000;
+    landed = 1000;
+    if (abort_table_at < 0 || copy_at < 0) begin
+      fail($sformatf("abort %0d or copy %0d not seen at the job table", abort_table_at, copy_at));
+    end else begin
+      placed = abort_table_at - (release_at + copy_delay);
+      landed = abort_table_at - copy_at;
+    end
+    $display("abort placed %0d and landed %0d cycles after the copy: outcome %0d", placed, landed,
+             outcome);
+    if (value[31:2] != 0) fail($sformatf("ABORT_STATUS reads %h", value));
+    if (outcome == ABORT_PENDING) begin
+      if (landed >= 1 && landed != 1000)
+        fail($sformatf("abort landing %0d cycles after the copy answered pending", landed));
+      if (was_dispatched(0, seq)) fail("job dispatched after its abort answered pending");
+      set_kind(0, seq, K_ABORT_UNFETCHED);
+    end else if (outcome == ABORT_KILLED) begin
+      if (landed <= -3)
+        fail($sformatf("abort landing %0d cycles before the copy answered killed", -landed));
+      set_kind(0, seq, was_dispatched(0, seq) ? K_KILL_ABORT : K_ABORT_UNFETCHED);
+    end else begin
+      fail($sformatf("abort landing %0d cycles after the copy answered %0d", landed, outcome));
+    end
+    drain();
+    for (int i = 0; i < 4; i++)
+      expect_reg(PENDING_ABORT + 16'(4 * i), 0, "PENDING_ABORT after the job completed");
+    meet_seq = -1;
+    post(0, 1, 8'h00);
+    drain();
+  endtask
+
+  task automatic test_abort_copy_meet();
+    int copy_delay;
+    int base;
+    int placed;
+    int landed;
+    int last_pending = -1000;
+    int first_killed = 1000;
+    logic [1:0] outcome;
+    restart_front_end();
+    reg_write(IRQ_ENABLE, 0);
+    abort_copy_trial(60, 0, placed, landed, outcome);
+    if (placed == 1000) return;
+    copy_delay = copy_at - release_at;
+    base = 60 - landed;
+    $display("copy %0d cycles after the release", copy_delay);
+    for (int target = -6; target <= 3; target++) begin
+      abort_copy_trial(base + target, copy_delay, placed, landed, outcome);
+      if (placed != target)
+        fail($sformatf("abort placed %0d cycles from the copy, %0d intended", placed, target));
+      if (outcome == ABORT_PENDING && placed > last_pending) last_pending = placed;
+      if (outcome == ABORT_KILLED && placed < first_killed) first_killed = placed;
+    end
+    $display("abort over the copy: pending up to %0d cycles, killed from %0d", last_pending,
+             first_killed);
+    if (last_pending >= first_killed) fail("pending and killed answers interleave over the copy");
+    if (last_pending == -1000 || first_killed == 1000)
+      fail("the aborts did not straddle the copy");
+  endtask
+
+  // A killed HARQ job waits for an entry in the full table, and a first transmission on a
+  // process in the table is held and then released at a fixed step, so its completion frees the
+  // entry and the waiting record is issued. A write of 1 to GLOBAL_ERROR bit 1 or to
+  // IRQ_STATUS.HARQ_INV_FULL is placed around the cycle in which the record is issued when
+  // nothing meets it. The front end may move the issue, so the outcome follows the order in
+  // which they land. Landing before the issue, while the record still waits, the write must
+  // leave the bit set to the end of the step, and landing in the issue's cycle or later it must
+  // clear the bit exactly as it lands.
+  int table_pids[$];
+  int next_pid;
+  int last_issue_delay;
+
+  task automatic harq_full_trial(input watch_e kind, input int clear_wait, input int fall_delay,
+                                 input int issue_delay, output int placed, output int landed);
+    int freed;
+    int holder;
+    int waiter;
+    int issued;
+    int clear_cycle;
+    bit expect_set;
+    logic [31:0] value;
+    logic [31:0] error_value;
+    freed = table_pids.pop_front();
+    holder = ring_seq[0];
+    post_harq(0, freed, 1'b1, 8'h04);
+    waiter = ring_seq[1];
+    post_harq(1, next_pid, 1'b1, 8'h04, K_KILL_ABORT);
+    wait_cycles(150);
+    if (!was_dispatched(0, holder) || !was_dispatched(1, waiter))
+      fail("first transmissions of the full-table step not dispatched");
+    meet_slot = slot_of(1, waiter);
+    abort(1, waiter, ABORT_KILLED, "abort needing an entry");
+    wait_cycles(100);
+    if (commit_at.exists(job_key(1, waiter))) fail("record issued with the table full");
+    expect_reg(GLOBAL_ERROR, 2, "GLOBAL_ERROR with a record waiting for an entry");
+    reg_read(IRQ_STATUS, value);
+    if (value[2] !== 1'b1) fail($sformatf("IRQ_STATUS %h with a record waiting", value));
+    done_hold = 1'b1;
+    cpl_req_open = 1'b1;
+    finish_job(0, holder);
+    lock_commit_at = -1;
+    arm_watch(kind);
+    if (!watch_last) fail("bit clear while the record waits");
+    place_write_and_release(clear_wait, 20, kind == W_HARQ_FULL_ERROR ? GLOBAL_ERROR : IRQ_STATUS,
+                            kind == W_HARQ_FULL_ERROR ? 2 : 4);
+    wait_cycles(40);
+    reg_read(kind == W_HARQ_FULL_ERROR ? GLOBAL_ERROR : IRQ_STATUS, value);
+    reg_read(GLOBAL_ERROR, error_value);
+    watch = W_NONE;
+    cpl_req_open = 1'b0;
+    placed = 1000;
+    landed = 1000;
+    if (!commit_at.exists(job_key(1, waiter)) || watch_clear_at < 0) begin
+      fail("waiting record or write of 1 not seen");
+    end else begin
+      issued = commit_at[job_key(1, waiter)];
+      last_issue_delay = issued - release_at;
+      if (fall_delay >= 0) begin
+        clear_cycle = watch_clear_at + fall_delay - 1;
+        placed = clear_cycle - (release_at + issue_delay);
+        landed = clear_cycle - issued;
+        expect_set = landed < 0;
+        $display("%s placed %0d and landed %0d cycles after the issue: fall %0d, commit at the lock %0d",
+                 kind.name(), placed, landed, watch_fall_at < 0 ? -1 : watch_fall_at - issued,
+                 lock_commit_at - issued);
+        if (expect_set && watch_fall_at >= 0) begin
+          fail($sformatf("%s: write landing %0d cycles after the issue, bit dropped %0d after it",
+                         kind.name(), landed, watch_fall_at - issued));
+        end
+        if (!expect_set && watch_fall_at != clear_cycle + 1) begin
+          fail($sformatf("%s: write landing %0d cycles after the issue, bit dropped at %0d",
+                         kind.name(), landed, watch_fall_at < 0 ? -1 : watch_fall_at - issued));
+        end
+        if ((kind == W_HARQ_FULL_ERROR ? value[1] : value[2]) !== expect_set) begin
+          fail($sformatf("%s: register reads %h with the write landing %0d cycles after the issue",
+                         kind.name(), value, landed));
+        end
+        if (irq !== (kind == W_HARQ_FULL_ERROR ? error_value != 0 : expect_set))
+          fail($sformatf("%s: irq %b after the step", kind.name(), irq));
+      end
+    end
+    drain();
+    table_pids.push_back(next_pid);
+    next_pid++;
+    expect_table(table_pids, "after the waiting record");
+    reg_write(GLOBAL_ERROR, 2);
+    reg_write(IRQ_STATUS, 4);
+    expect_reg(GLOBAL_ERROR, 0, "GLOBAL_ERROR after the step");
+    reg_read(IRQ_STATUS, value);
+    if (value[2] !== 1'b0) fail($sformatf("IRQ_STATUS %h after the step", value));
+  endtask
+
+  task automatic test_harq_full_clear_meet();
+    int seq;
+    int base;
+    int fall_delay;
+    int issue_delay;
+    int placed;
+    int landed;
+    restart_front_end();
+    table_pids.delete();
+    for (int n = 0; n < HARQ_ENTRIES; n++) begin
+      seq = ring_seq[0];
+      post_harq(0, 100 + n, n[0], 8'h04, K_KILL_ABORT);
+      wait_cycles(150);
+      abort(0, seq, ABORT_KILLED, "abort filling the table");
+      drain();
+      table_pids.push_back(100 + n);
+    end
+    next_pid = 200;
+    expect_table(table_pids, "table filled");
+
+    // slots go idle as they end, so the issue lands at the same cycle in every step
+    busy_off = 1'b1;
+    for (int variant = 0; variant < 2; variant++) begin
+      watch_e kind;
+      int kept = 0;
+      int cleared = 0;
+      kind = variant == 0 ? W_HARQ_FULL_ERROR : W_HARQ_FULL_IRQ;
+      reg_write(IRQ_ENABLE, variant == 0 ? 2 : 4);
+      harq_full_trial(kind, 80, -1, 0, placed, landed);
+      if (watch_fall_at < 0 || watch_clear_at < 0) begin
+        fail($sformatf("%s: a write long after the issue did not clear the bit", kind.name()));
+        return;
+      end
+      fall_delay = watch_fall_at - watch_clear_at;
+      issue_delay = last_issue_delay;
+      harq_full_trial(kind, 80, fall_delay, issue_delay, placed, landed);
+      if (placed == 1000) return;
+      $display("%s: issue %0d cycles after the release, bit cleared %0d after the write",
+               kind.name(), issue_delay, fall_delay);
+      base = 80 - placed;
+      for (int target = -3; target <= 6; target++) begin
+        harq_full_trial(kind, base + target, fall_delay, issue_delay, placed, landed);
+        if (placed != target) begin
+          fail($sformatf("%s: write placed %0d cycles from the issue, %0d intended", kind.name(),
+                         placed, target));
+        end
+        if (landed < 0) kept++;
+        else if (landed != 1000) cleared++;
+      end
+      $display("%s: bit kept in %0d steps, cleared in %0d", kind.name(), kept, cleared);
+      if (kept == 0 || cleared == 0) fail($sformatf("%s: the writes did not straddle the issue",
+                                                    kind.name()));
+    end
+    busy_off = 1'b0;
+  endtask
+
+  // completion ring positions as software sees them: a position holds a record from its issue
+  // until a CPL_CONS write accepted at the register slave passes it
+  bit cpl_watch = 1'b0;
+  bit cpl_unread[int];
+  int cpl_next_position;
+  int cpl_software_cons;
+  bit axil_aw_taken;
+  bit axil_w_taken;
+  logic [15:0] axil_aw_addr;
+  logic [15:0] axil_w_data;
+  int cons_slots[$];
+  int last_check_delay;
+  int candidate_at;
+  int cons_change_at;
+  logic [RING_IDX_W-1:0] cons_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_watch) begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        axil_aw_taken = 1'b1;
+        axil_aw_addr  = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        axil_w_taken = 1'b1;
+        axil_w_data  = s_axil_wdata[15:0];
+      end
+      if (axil_aw_taken && axil_w_taken) begin
+        if (axil_aw_addr == CPL_CONS) begin
+          for (int n = 0; n < cpl_size && cpl_software_cons != int'(axil_w_data); n++) begin
+            cpl_unread[cpl_software_cons] = 1'b0;
+            cpl_software_cons = (cpl_software_cons + 1) % cpl_size;
+          end
+        end
+        axil_aw_taken = 1'b0;
+        axil_w_taken  = 1'b0;
+      end
+
+      if (cpl_wr.req_valid && !cpl_req_waiting) begin
+        int position;
+        position = int'((cpl_wr.req_addr - cpl_base) >> 5);
+        if (position != cpl_next_position)
+          fail($sformatf("record issued at position %0d, %0d expected", position,
+                         cpl_next_position));
+        if (cpl_unread.exists(position) && cpl_unread[position])
+          fail($sformatf("record issued over the unconsumed record at position %0d", position));
+        cpl_unread[position] = 1'b1;
+        cpl_next_position = (position + 1) % cpl_size;
+      end
+
+      if (cons_slots.size() != 0) begin
+        foreach (cons_slots[k]) begin
+          if (dut.u_completion.cpl_candidate[cons_slots[k]]
+              && !dut.u_completion.slot_busy[cons_slots[k]] && candidate_at < 0)
+            candidate_at = cycle;
+        end
+        if (dut.u_completion.cpl_cons != cons_seen && cons_change_at < 0) cons_change_at = cycle;
+      end
+    end
+  end
+
+  task automatic wait_prod(input int count, input string name);
+    logic [31:0] prod;
+    int start;
+    start = cycle;
+    do begin
+      reg_read(CPL_PROD, prod);
+    end while (int'(prod) != (cpl_seen + count) % cpl_size && cycle - start < 3000);
+    if (int'(prod) != (cpl_seen + count) % cpl_size)
+      fail($sformatf("%s: CPL_PROD %0d, %0d expected", name, prod, (cpl_seen + count) % cpl_size));
+  endtask
+
+  // The completion ring of four is full with three unconsumed records, the last of them still in
+  // flight in the second variant, and two more jobs have ended and are held. Software reads the
+  // oldest record and its CPL_CONS write is placed around the first full check of a held record,
+  // the cycle in which one of them would first be a candidate at the completion unit with its
+  // slot idle if nothing met it. Either order is allowed, so the step checks that exactly one of
+  // the two records is issued soon after both, that the other waits for the next write, that no
+  // record is issued over an unconsumed one, and that every record arrives once.
+  task automatic cpl_cons_trial(input int variant, input int cons_wait, input int check_delay,
+                                output int placed, output int landed);
+    int first;
+    int second;
+    int issued;
+    first = ring_seq[0];
+    post(0, 2, 8'h00);
+    wait_prod(2, "two records published");
+    if (variant == 1) cpl_stall = 1'b1;
+    post(0, 1, 8'h00);
+    if (variant == 1) begin
+      wait_cycles(200);
+      if (!commit_at.exists(job_key(0, first + 2))) fail("third record not issued");
+      wait_prod(2, "third record in flight");
+    end else begin
+      wait_prod(3, "three records published");
+    end
+    first = ring_seq[0];
+    second = first + 1;
+    post(0, 2, 8'h04);
+    wait_cycles(150);
+    if (!was_dispatched(0, first) || !was_dispatched(0, second))
+      fail("held jobs of the full ring not dispatched");
+    cons_slots = '{slot_of(0, first), slot_of(0, second)};
+    done_hold = 1'b1;
+    finish_job(0, first);
+    finish_job(0, second);
+    check_record(cpl_seen);
+    cpl_seen = (cpl_seen + 1) % cpl_size;
+    wait_cycles(10);
+    candidate_at = -1;
+    cons_change_at = -1;
+    cons_seen = dut.u_completion.cpl_cons;
+    fork
+      begin
+        repeat (cons_wait) step();
+        reg_write(CPL_CONS, cpl_seen);
+      end
+      begin
+        repeat (20) step();
+        release_at = cycle;
+        done_hold  = 1'b0;
+      end
+    join
+    wait_cycles(60);
+    placed = 1000;
+    landed = 1000;
+    if (candidate_at < 0 || cons_change_at < 0 || candidate_at <= release_at) begin
+      fail($sformatf("check %0d or CONS change %0d not seen after the release at %0d",
+                     candidate_at, cons_change_at, release_at));
+    end else begin
+      placed = cons_change_at - (release_at + check_delay);
+      landed = cons_change_at - candidate_at;
+      last_check_delay = candidate_at - release_at;
+    end
+    if (commit_at.exists(job_key(0, first)) == commit_at.exists(job_key(0, second))) begin
+      fail($sformatf("%0d records issued after a CPL_CONS write landing %0d cycles after the check",
+                     int'(commit_at.exists(job_key(0, first)))
+                     + int'(commit_at.exists(job_key(0, second))), landed));
+    end else begin
+      issued = commit_at.exists(job_key(0, first)) ? commit_at[job_key(0, first)]
+          : commit_at[job_key(0, second)];
+      $display(
+          "variant %0d: CPL_CONS placed %0d and landed %0d cycles after the check, record issued %0d after the CONS change",
+          variant, placed, landed, issued - cons_change_at);
+      if (issued < cons_change_at)
+        fail($sformatf("record issued %0d cycles before the CONS change", cons_change_at - issued));
+      if (issued - (candidate_at > cons_change_at ? candidate_at : cons_change_at) > 20)
+        fail($sformatf("record issued %0d cycles after the check and the CONS change",
+                       issued - cons_change_at));
+    end
+    cpl_stall = 1'b0;
+    cons_slots.delete();
+    drain();
+    expect_reg(CPL_PROD, cpl_seen, "CPL_PROD after the step");
+  endtask
+
+  task automatic test_cpl_cons_meet();
+    int early;
+    int late;
+    int check_delay;
+    int base;
+    int placed;
+    int landed;
+    restart_front_end();
+    cpl_setup(48'h00AB_0000_1000, 4);
+    cpl_seen = 0;
+    cpl_unread.delete();
+    cpl_next_position = 0;
+    cpl_software_cons = 0;
+    axil_aw_taken = 1'b0;
+    axil_w_taken = 1'b0;
+    cpl_watch = 1'b1;
+    busy_off = 1'b1;
+    for (int variant = 0; variant < 2; variant++) begin
+      cpl_cons_trial(variant, 60, 0, placed, landed);
+      if (placed == 1000) return;
+      check_delay = last_check_delay;
+      cpl_cons_trial(variant, 60, check_delay, placed, landed);
+      if (placed == 1000) return;
+      base = 60 - placed;
+      early = 0;
+      late = 0;
+      for (int target = -4; target <= 4; target++) begin
+        cpl_cons_trial(variant, base + target, check_delay, placed, landed);
+        if (placed != target) begin
+          fail($sformatf("CPL_CONS write placed %0d cycles from the check, %0d intended", placed,
+                         target));
+        end
+        if (landed <= 0) early++;
+        else if (landed != 1000) late++;
+      end
+      $display("variant %0d: CPL_CONS landed in or before the check in %0d steps, after it in %0d",
+               variant, early, late);
+      if (early == 0 || late == 0) fail("the CPL_CONS writes did not straddle the check");
+    end
+    cpl_watch = 1'b0;
+    busy_off = 1'b0;
+  endtask
+
   string test_name;
   int order[$];
   logic [7:0] weights[8];
@@ -1332,6 +1906,9 @@ module uln_job_fe_tb;
         "fe_irq_ack_meet": test_irq_ack_meet();
         "fe_error_clear_meet": test_error_clear_meet();
         "fe_abort_commit_meet": test_abort_commit_meet();
+        "fe_abort_copy_meet": test_abort_copy_meet();
+        "fe_harq_full_clear_meet": test_harq_full_clear_meet();
+        "fe_cpl_cons_meet": test_cpl_cons_meet();
         default: fail($sformatf("no test named %s", test_name));
       endcase
       if (errors != 0) begin
