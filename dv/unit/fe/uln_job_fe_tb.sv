@@ -1696,6 +1696,12 @@ module uln_job_fe_tb;
   int cons_change_at;
   logic [RING_IDX_W-1:0] cons_seen;
 
+  function automatic int cpl_unconsumed();
+    int count = 0;
+    foreach (cpl_unread[position]) count += int'(cpl_unread[position]);
+    return count;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && cpl_watch) begin
       if (s_axil_awvalid && s_axil_awready) begin
@@ -1725,6 +1731,8 @@ module uln_job_fe_tb;
                          cpl_next_position));
         if (cpl_unread.exists(position) && cpl_unread[position])
           fail($sformatf("record issued over the unconsumed record at position %0d", position));
+        if (cpl_unconsumed() >= cpl_size - 1)
+          fail($sformatf("record issued at position %0d into a full ring", position));
         cpl_unread[position] = 1'b1;
         cpl_next_position = (position + 1) % cpl_size;
       end
