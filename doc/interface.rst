@@ -738,7 +738,7 @@ Ordering
    * - an abort and the job's own completion
      - the abort kills only before the completion write is issued, and is refused afterwards
    * - an abort and the descriptor fetch of the same job
-     - an abort decided before the copy into a slot is pending and consumed at the copy; one decided after it kills the slot
+     - an abort decided before the copy into a slot is pending and consumed at the copy; one decided after it kills the slot. An abort whose three decision cycles overlap the copy is pending or killed, never refused, and its job completes once with status aborted.
    * - an abort naming a sequence number that the ring has reused
      - impossible while fewer than 65,536 descriptors have been posted since the job's, so the abort always names one job
    * - repeated LLRs for one circular-buffer position
@@ -749,6 +749,10 @@ Ordering
      - the record counts after the acknowledgement
    * - a write of 1 to an error bit of GLOBAL_ERROR or a ring's STATUS and the error that sets it
      - the bit stays set
+   * - a write of 1 to GLOBAL_ERROR bit 1 or IRQ_STATUS.HARQ_INV_FULL and the issue of the record that waits for an entry
+     - the record waits in every cycle before its issue, so a write that takes effect before the issue leaves the bit set. The issue cycle is not a waiting cycle, and a write that takes effect in it or later clears the bit.
+   * - a CPL_CONS write and the full check of a record's issue
+     - free. The check may see CPL_CONS from before or after the write, and either way no record is issued over one that software has not consumed, and none is lost or written twice.
    * - two aborts in one cycle and other register accesses
      - AXI-Lite accesses are served one at a time, writes before reads in the same cycle
    * - completions of different jobs

@@ -922,10 +922,19 @@ a generator.
      - A write of 1 to IRQ_STATUS.COMPLETION placed from 2 cycles before to 2 cycles after a record's write response reaches ``uln_irq_coalesce`` (probe), with one completion already pending. With COAL_COUNT 1, a record in or after the acknowledgement's cycle must leave IRQ_PENDING 1, COMPLETION and ``irq`` set, and an earlier one none of them. With the count trigger off and COAL_TIMER 60, COMPLETION must rise as long after that record as after a record that meets nothing.
    * - ``fe_error_clear_meet``
      - job front end
-     - A write of 1 to GLOBAL_ERROR bit 0 swept in single cycles over a completion record's SLVERR response, and writes of 1 to a ring's STATUS.FETCH_ERROR and to its GLOBAL_ERROR queue bit swept over a descriptor read error, from reset each time. The bit must stay set or, where it was cleared, ``irq`` (ERROR enabled) must have shown it first, and the sweep must give both outcomes.
+     - A write of 1 to GLOBAL_ERROR bit 0 swept in single cycles over a completion record's SLVERR response, and writes of 1 to a ring's STATUS.FETCH_ERROR and to its GLOBAL_ERROR queue bit swept over a descriptor read error, from reset each time. The event, the write and the bit are taken at the ports of ``uln_completion`` and ``uln_ring_fetch`` (probe), and a first step with the write far after the event measures how long each takes to show at the bit. A write that takes effect in or before the cycle in which the bit is set must leave it set, with ``irq`` (ERROR enabled), to the end of the step. A later one must find the bit set from the event on and clear it exactly as it takes effect. Every placement from 2 cycles before to 2 cycles after the set must be reached.
    * - ``fe_abort_commit_meet``
      - job front end
      - An ABORT write swept in single cycles over the end and the commit of a running job, whose end is held and released at a fixed cycle. A killed answer must give one record with status aborted and a refused answer one record with the job's own result, and the sweep must give both.
+   * - ``fe_abort_copy_meet``
+     - job front end
+     - An ABORT write placed in single cycles from 6 cycles before to 3 cycles after the copy of its job's descriptor into a slot, as the copy lands at ``uln_job_table`` (probe) when nothing meets it, with the descriptor read held and released at a fixed cycle. An abort landing at the table 3 or more cycles before the copy must be pending, one landing after the copy's cycle must be killed, and the others may be either, but none may be refused. The job must complete once with status aborted, without dispatch when pending, and leave no PENDING_ABORT entry, and the job after it must complete normally. The front end holds the copy behind an abort that lands up to 3 cycles before it, so those placements land 4 cycles before the copy.
+   * - ``fe_harq_full_clear_meet``
+     - job front end
+     - With the invalid-process table full, a killed HARQ job's record waits for an entry, and a first transmission on a process in the table is released at a fixed cycle so its completion frees the entry. A write of 1 to GLOBAL_ERROR bit 1, and in a second sweep to IRQ_STATUS.HARQ_INV_FULL, is placed from 3 cycles before to 6 cycles after the waiting record's request on ``cpl_wr``, and lands at ``uln_harq_lock`` or ``uln_irq_coalesce`` (probe). Landing before the request, the write must leave the bit set to the end of the step, and landing in the request's cycle or later it must clear the bit exactly as it lands. The record must be issued once, enter its process, and the table must hold the expected processes.
+   * - ``fe_cpl_cons_meet``
+     - job front end
+     - A completion ring of 4 holds 3 unconsumed records, the last one still waiting for its write response in the second variant, and two ended jobs are held. Software consumes the oldest record and its CPL_CONS write is placed from 4 cycles before to 4 cycles after the first cycle in which a held record is a candidate at ``uln_completion`` with its slot idle (probe). Either order is allowed. Exactly one record must be issued, no earlier than the CONS change and at most 20 cycles after both, the other must wait for the next write, no record may be issued over an unconsumed one or into a full ring (a monitor at the register slave and ``cpl_wr``), and every record must arrive once with its job's result.
    * - ``dma_unit``
      - data mover
      - Random traffic on every client in its own region against reference bytes, error responses on chosen pages, a kill of one slot with its requests queued while the other slots run, and reset in mid-traffic with a read and a write in the first cycle after it. The deepest use of the outstanding burst limit is reported.
