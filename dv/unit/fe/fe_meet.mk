@@ -1,4 +1,4 @@
-# front-end tests that place two requests on one cycle. Two run on the 8-slot build of the unit
+# front-end tests that place two requests on one cycle. They run on the 8-slot build of the unit
 # bench, and the lock test drives the job table and the HARQ lock on their own.
 
 FE_MEET_TESTS := fe_harq_clear_meet fe_irq_ack_meet fe_error_clear_meet fe_abort_commit_meet \

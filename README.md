@@ -137,6 +137,7 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
 - A HARQ process released between the holder's last response and the issue of its record would pass the tests, because the ports do not show the issue and no test kills a holder there.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_probe.svh`, because the ports do not show what they check.
+- `fe_harq_full_clear_meet` fails. With the invalid-process table full and a record waiting for an entry, a write of 1 to GLOBAL_ERROR bit 1 or IRQ_STATUS.HARQ_INV_FULL that lands 1 to 3 cycles before the record's request clears the bit, although the interface specification keeps it set until the record has been issued.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
 - slang rejects three testbench files that Verilator builds (a dynamic type outside a procedure in `uln_tb_cover.sv`, a use before declaration in `tb_encpath.sv`, a variable written by two processes in `tb_done_arb.sv`), because the lint runs slang on the RTL only.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
