@@ -368,9 +368,11 @@ module uln_fe_chk
     end
   end
 
-  // the full-table error is raised only while every entry is taken
+  // The full-table error starts only while every entry is taken. It may go on after an entry is
+  // freed, until the completion that waited has committed.
   a_harq_full_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) harq_full_event |-> &harq_entry_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      harq_full_event |-> &harq_entry_valid || $past(harq_full_event));
 
   // kill holds until the slot is freed by its record's response
   for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_slot

@@ -74,6 +74,7 @@ module uln_harq_lock
 
   // slot jobs whose process is in the table
   logic [MAX_JOB_SLOTS-1:0] in_table;
+  logic [MAX_JOB_SLOTS-1:0] full_wait;
   logic copy_in_table;
   logic [ENTRIES-1:0] copy_match;
 
@@ -168,7 +169,7 @@ module uln_harq_lock
   end
 
   // the one-cycle hold behind an entry being written is not a full table
-  assign full_event = table_full && (commit_hold & slot_ready) != '0;
+  assign full_event = (table_full && (commit_hold & slot_ready) != '0) || (full_wait != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -258,6 +259,22 @@ module uln_harq_lock
         end else if ((register_clear && slot_is_clear[j])
             || (release_valid && release_clear && slot_is_release[j])) begin
           in_table[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A completion that met a full table still waits in the cycles between the freeing of an entry
+  // and its own commit, so it keeps the error bits set until the commit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_wait <= '0;
+    end else begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (commit_valid && commit_slot == SLOT_W'(j)) begin
+          full_wait[j] <= 1'b0;
+        end else if (table_full && commit_hold[j] && slot_ready[j]) begin
+          full_wait[j] <= 1'b1;
         end
       end
     end

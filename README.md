@@ -136,7 +136,6 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384.
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_design_probe.sv`, because the ports do not show what they check.
-- `fe_harq_full_clear_meet` fails. With the invalid-process table full and a record waiting for an entry, a write of 1 to GLOBAL_ERROR bit 1 or IRQ_STATUS.HARQ_INV_FULL that lands 1 to 3 cycles before the record's request clears the bit, although the interface specification keeps it set until the record has been issued.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
