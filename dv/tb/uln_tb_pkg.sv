@@ -113,6 +113,7 @@ package uln_tb_pkg;
   `include "uln_tb_axil.svh"
   `include "uln_tb_job.svh"
   `include "uln_tb_env.svh"
+  `include "uln_tb_random.svh"
   `include "uln_tb_tests.svh"
 endpackage
 

@@ -47,6 +47,7 @@ class uln_tb_tests;
         if (!found) run_cover(name, found);
         if (!found) run_spec(name, found);
         if (!found) run_numerics(name, found);
+        if (!found) run_random(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -63,6 +64,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_cover.svh"
   `include "uln_tb_tests_spec.svh"
   `include "uln_tb_tests_numerics.svh"
+  `include "uln_tb_tests_random.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);

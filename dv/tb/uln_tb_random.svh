@@ -1,0 +1,186 @@
+typedef class uln_tb_random_item;
+
+// a job of the random run and what was done to it
+class uln_tb_random_item;
+  uln_tb_job job;
+  int chain = -1;
+  uln_tb_random_item earlier;
+  uln_tb_random_item later;
+  bit overlap;
+
+  // planned fate
+  string abort_when = "";
+  int abort_delay;
+  string error_on = "";
+  uln_tb_err_rule rule;
+
+  // abort as it happened
+  bit abort_requested;
+  bit done_before_abort;
+  int outcome = -1;
+
+  // resolved when the record lands in the completion ring
+  bit landed;
+  int status = -1;
+  bit invalid_expected;
+  bit error_hit;
+  string allowed;
+
+  function new(uln_tb_job job);
+    this.job = job;
+  endfunction
+
+  function bit harq();
+    return job.value("harq") != 0;
+  endfunction
+
+  function bit first();
+    return job.value("harq_first") != 0;
+  endfunction
+
+  function longint unsigned harq_hi();
+    return job.harq_addr + longint'(job.vec.c) * job.vec.soft_stride();
+  endfunction
+endclass
+
+typedef class uln_tb_random_board;
+
+// sees each completion record as it is written, before the environment checks it
+class uln_tb_random_watch extends uln_tb_env_watch;
+  uln_tb_random_board board;
+
+  function new(uln_tb_env env, uln_tb_random_board board);
+    super.new(env);
+    this.board = board;
+  endfunction
+
+  virtual function void line_written(uln_tb_mem mem, longint unsigned line,
+                                     bit [AXI_BYTES-1:0] strb);
+    if (mem == env.data_mem) board.record_landed(line, strb);
+    super.line_written(mem, line, strb);
+  endfunction
+endclass
+
+// expected status of every job, decided from its fate and the invalid-process table
+class uln_tb_random_board;
+  uln_tb_env env;
+  uln_tb_random_item items[int];
+  bit invalid_table[int];
+  int unsigned status_count[int];
+  bit trace;
+
+  function new(uln_tb_env env);
+    uln_tb_random_watch watch;
+    this.env = env;
+    watch = new(env, this);
+    env.data_mem.watch = watch;
+    env.harq_mem.watch = watch;
+  endfunction
+
+  function void add(uln_tb_random_item item);
+    items[env.key(item.job.queue_id, item.job.seq)] = item;
+  endfunction
+
+  function void forget();
+    items.delete();
+    invalid_table.delete();
+  endfunction
+
+  function void record_landed(longint unsigned line, bit [AXI_BYTES-1:0] strb);
+    if (env.cpl_size == 0) return;
+    for (int half = 0; half < 2; half++) begin
+      longint unsigned addr = (line << 6) + 32 * half;
+      byte unsigned record[32];
+      int id;
+      if (addr < env.cpl_base || addr >= env.cpl_base + 32 * env.cpl_size || strb[32*half+:32] == 0)
+        continue;
+      foreach (record[i]) record[i] = env.data_mem.read_byte(addr + i);
+      id = env.key(int'(uln_tb_cpl_field(record, "queue")), int'(uln_tb_cpl_field(record, "seq")));
+      if (!items.exists(id) || !env.pending.exists(id) || items[id].landed) continue;
+      resolve(items[id], int'(uln_tb_cpl_field(record, "status")));
+    end
+  endfunction
+
+  function string status_name(int status);
+    string names[int];
+    names[hdr("ULN_ST_OK")] = "OK";
+    names[hdr("ULN_ST_TB_CRC_FAIL")] = "CRC failed";
+    names[hdr("ULN_ST_BUS_ERROR")] = "bus error";
+    names[hdr("ULN_ST_ABORTED")] = "aborted";
+    names[hdr("ULN_ST_HARQ_INVALID")] = "HARQ invalid";
+    if (names.exists(status)) return names[status];
+    return $sformatf("0x%02h", status);
+  endfunction
+
+  // 1 when the transmissions before this one on its process leave the process invalid, 0 when
+  // they leave the buffer the model describes, 2 when one of them has no record yet
+  function int chain_invalid(uln_tb_random_item item);
+    int aborted = int'(hdr("ULN_ST_ABORTED"));
+    int bus_error = int'(hdr("ULN_ST_BUS_ERROR"));
+    int invalid = int'(hdr("ULN_ST_HARQ_INVALID"));
+    for (uln_tb_random_item earlier = item.earlier; earlier != null; earlier = earlier.earlier) begin
+      if (!earlier.landed) return 2;
+      if (earlier.status == aborted || earlier.status == bus_error || earlier.status == invalid)
+        return 1;
+      if (earlier.first()) return 0;
+    end
+    return 0;
+  endfunction
+
+  // The transmissions before a combining job decide whether its process is invalid when it is
+  // dispatched. A later transmission killed while this job runs or waits may enter the process
+  // first, and the dispatch, which the ports do not show, then decides between the two.
+  function void resolve(uln_tb_random_item item, int status);
+    uln_tb_job job = item.job;
+    int model = int'(job.vec.expected["status"]);
+    int aborted = int'(hdr("ULN_ST_ABORTED"));
+    int bus_error = int'(hdr("ULN_ST_BUS_ERROR"));
+    int invalid = int'(hdr("ULN_ST_HARQ_INVALID"));
+    int pid = job.harq_process;
+    int allowed[$];
+    int chain = 0;
+    bit known = 0;
+
+    item.landed = 1;
+    item.status = status;
+    item.error_hit = item.rule != null && item.rule.hits != 0;
+    if (item.rule != null) item.rule.count = 0;
+    if (item.harq() && !item.first()) chain = chain_invalid(item);
+    item.invalid_expected = chain == 1;
+
+    if (chain != 1) allowed.push_back(item.error_hit ? bus_error : model);
+    if (chain != 0 || (item.harq() && !item.first() && invalid_table.exists(pid)))
+      allowed.push_back(invalid);
+    if (item.abort_requested) allowed.push_back(aborted);
+    item.allowed = "";
+    foreach (allowed[i]) begin
+      item.allowed = {item.allowed, i == 0 ? "" : " or ", status_name(allowed[i])};
+      known |= status == allowed[i];
+    end
+    status_count[status]++;
+    if (trace) $display("[%0d] record of %s: %s, expected %s", env.cycle(), job.name(),
+                        status_name(status), item.allowed);
+
+    // the environment checks the record against the status found here
+    job.exp_harq_invalid = item.harq() ? 1 : 0;
+    job.blocks_exact = 0;
+    if (!known) begin
+      env.fail($sformatf("%s: status %s, expected %s", job.name(), status_name(status), item.allowed
+           ));
+      job.expect_kind = EXPECT_STATUS;
+      job.exp_status  = allowed[0];
+    end else if (status == model && !item.error_hit) begin
+      job.expect_kind = EXPECT_MODEL;
+    end else begin
+      job.expect_kind  = EXPECT_STATUS;
+      job.exp_status   = status;
+      job.blocks_exact = status == bus_error;
+    end
+
+    // invalid-process table in the order the records are issued
+    if (item.harq()) begin
+      if (status == aborted || status == bus_error) invalid_table[pid] = 1;
+      else if (item.first() && status == model && !item.error_hit) invalid_table.delete(pid);
+    end
+  endfunction
+endclass
