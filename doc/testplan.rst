@@ -695,6 +695,11 @@ bare build or the build without retry.
      - ``stress.vec`` (``make random-cases``, 18 HARQ chains of two to four transmissions with the RV drawn per transmission, 32 decodes and 16 encodes over both base graphs and every lifting-size set up to Zc 32) three times over, in four rounds on all eight rings of 8 entries, with simulator seeds 11, 23 and 37. Each round draws ARB_MODE, the weights and the ready (55 to 90 percent) and latency (up to 64) of both masters, and draws them again partway through. AXI-Lite accesses keep the driver's random phase order and response delays, with two threads (posting and aborts) sharing the port. About one job in five is aborted right after posting, after a random delay, after its first input read or after its first soft-buffer write, and one in seven gets SLVERR or DECERR on a burst of its LLR, CSI, payload, report or soft-buffer range. A later transmission is posted once the earlier one has passed SEQ, or once it has completed, at random and always where a soft-buffer error or a kill would leave the order of the two open. Once per round QUIESCE is set in mid-traffic, and a job posted under it is aborted. Every record is held to the status its fate allows (the model's, bus error after an error response, aborted after a killed or pending abort, HARQ invalid behind a killed transmission of its process), and decoded jobs are compared with the model, soft buffer included unless the next transmission may already have overwritten it. Abort outcomes must agree with the status, pending-aborted and HARQ-invalid jobs move no data and HARQ-invalid jobs report BLOCKS 0, no write to a job's buffers or soft blocks is presented or answered after its record address, the invalid-process table is compared and cleared at the end of every round, nothing is presented for 3,000 cycles under QUIESCE, and every descriptor completes once.
      -
      - random mixed traffic with aborts, bus errors and backpressure
+   * - ``tb_random_order``
+     - 32
+     - The checks of ``tb_random_1`` on a short run with simulator seed 105: one pass of 24 streams in one round, with an abort drawn for about two jobs in five.
+     -
+     - order of two jobs on one process under random traffic
    * - ``tb_encode_loop``
      - 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.

@@ -6,9 +6,9 @@ random-cases: $(TB_RANDOM_CASES)
 $(TB_RANDOM_CASES): $(MODEL_SRC) $(MODEL_SCHEDULE)
 	$(PYTHON) -m dv.model.stress_cases --out $(TB_CASES)
 
-# mixed random traffic on three seeds, each drawing its own fates, rings and port timing
-TB_RANDOM_SEEDS := 1 2 3
-TB_RANDOM_TESTS := $(addprefix tb_random_,$(TB_RANDOM_SEEDS))
+# mixed random traffic on three seeds, each drawing its own fates, rings and port timing, and one
+# short run that takes a process out of slot order
+TB_RANDOM_TESTS := $(addprefix tb_random_,1 2 3 order)
 
 TESTS += $(TB_RANDOM_TESTS)
 COV_SMALL_TESTS += $(TB_RANDOM_TESTS)
@@ -16,8 +16,10 @@ COV_SMALL_TESTS += $(TB_RANDOM_TESTS)
 .PHONY: $(addprefix run-,$(TB_RANDOM_TESTS))
 
 $(addprefix run-,$(TB_RANDOM_TESTS)): run-tb_random_%: $(TB_SMALL) random-cases
-	$(call tb_run,tb_random_$*,$(TB_SMALL),+test=random +cycles=6000000)
+	$(call tb_run,tb_random_$*,$(TB_SMALL),+test=random +cycles=6000000 $(TB_RANDOM_ARGS_$*))
 
 run-tb_random_1: TB_SEED := 11
 run-tb_random_2: TB_SEED := 23
 run-tb_random_3: TB_SEED := 37
+run-tb_random_order: TB_SEED := 105
+TB_RANDOM_ARGS_order := +copies=1 +rounds=1 +streams=24 +abort_pct=40
