@@ -22,7 +22,6 @@ class uln_tb_random_item;
   // resolved when the record lands in the completion ring
   bit landed;
   int status = -1;
-  bit invalid_expected;
   bit error_hit;
   string allowed;
 
@@ -146,7 +145,6 @@ class uln_tb_random_board;
     item.error_hit = item.rule != null && item.rule.hits != 0;
     if (item.rule != null) item.rule.count = 0;
     if (item.harq() && !item.first()) chain = chain_invalid(item);
-    item.invalid_expected = chain == 1;
 
     if (chain != 1) allowed.push_back(item.error_hit ? bus_error : model);
     if (chain != 0 || (item.harq() && !item.first() && invalid_table.exists(pid)))
