@@ -137,8 +137,13 @@ that software sees are given under HARQ ownership in the interface chapter.
 names the same HARQ process. The set is written once, when a job is copied
 into its slot, so the dispatch check is a mask compare and never searches
 the slots. An owner bit per slot is set when a HARQ job is dispatched and
-cleared one cycle after its completion record is committed. A job may be
-dispatched while no slot in its set holds an owner bit.
+cleared one cycle after its completion record is committed. A second set
+per slot, also written at the copy, names the slots that already held a job
+of the same process, and a slot leaves it one cycle after its commit. A job
+may be dispatched while no slot in its first set holds an owner bit and its
+second set is empty. The second set keeps the jobs of one process in copy
+order when the earlier one waits behind its own ring and a job of another
+ring could otherwise pass it.
 
 The invalid-process table has eight entries of a process number and a valid
 bit. It is updated one cycle after a commit, in the same cycle as the owner

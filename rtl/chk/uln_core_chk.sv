@@ -11,7 +11,9 @@ module uln_core_chk
     input logic start_valid,
     input logic start_ready,
     input uln_blk_params_t start_params,
+    input logic start_bank,
     input logic bank_release,
+    input logic bank_release_id,
     input logic res_valid,
     input logic [BLOCK_W-1:0] res_block,
     input uln_blk_status_t res_status,
@@ -161,8 +163,29 @@ module uln_core_chk
   a_done_with_result :
   assert property (@(posedge clk) disable iff (!rst_n) res_done |-> res_valid);
 
-  a_release_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_release |=> !bank_release);
+  // A bank is released once for each start that handed it over. A kill can release the bank of
+  // a start right after the release of the bank before, so releases may come in adjacent cycles.
+  logic [1:0] bank_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_held <= '0;
+    end else begin
+      if (bank_release) begin
+        bank_held[bank_release_id] <= 1'b0;
+      end
+      if (start_valid && start_ready) begin
+        bank_held[start_bank] <= 1'b1;
+      end
+    end
+  end
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_release |-> bank_held[bank_release_id]);
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start_ready |-> !bank_held[start_bank]);
 
   a_no_unload_over_result :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(unloading) |-> !res_valid);

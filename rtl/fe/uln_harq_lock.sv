@@ -72,6 +72,10 @@ module uln_harq_lock
   logic [MAX_JOB_SLOTS-1:0] same_pid[MAX_JOB_SLOTS];
   logic [MAX_JOB_SLOTS-1:0] copy_same;
 
+  // slots holding a job until its commit, and the earlier jobs of the same process in them
+  logic [MAX_JOB_SLOTS-1:0] live;
+  logic [MAX_JOB_SLOTS-1:0] earlier[MAX_JOB_SLOTS];
+
   // slot jobs whose process is in the table
   logic [MAX_JOB_SLOTS-1:0] in_table;
   logic [MAX_JOB_SLOTS-1:0] full_wait;
@@ -117,6 +121,29 @@ module uln_harq_lock
     end
   end
 
+  // A job waits for every earlier job of its process to commit, dispatched or not, because a job
+  // of another ring may otherwise pass an earlier one that waits behind its own ring.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        earlier[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (copy_valid && copy_slot == SLOT_W'(j)) begin
+          live[j] <= 1'b1;
+          earlier[j] <= copy_same & live;
+        end else if (release_valid && release_slot == SLOT_W'(j)) begin
+          live[j] <= 1'b0;
+        end
+        if (release_valid) begin
+          earlier[j][release_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ownership from dispatch until the commit has updated the table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,7 +179,7 @@ module uln_harq_lock
 
   always_comb begin
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      dispatch_allow[j]  = ((owner | abort_owner) & same_pid[j]) == '0;
+      dispatch_allow[j]  = (((owner | abort_owner) & same_pid[j]) == '0) && (earlier[j] == '0);
       dispatch_reject[j] = slot_harq[j] && !slot_first[j] && in_table[j];
     end
   end

@@ -146,6 +146,3 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
 - The input path loses 13 to 15 percent of its rate at Zc 384 to column splits and moves only 2 LLRs per cycle at Zc 2.
-- `tb_random_1` fails: after kills in mid-traffic (13 jobs suffice, seed 37 with `+copies=1 +rounds=1 +streams=10 +abort_pct=40`), a decoder core asserts `bank_release` in two consecutive cycles (`a_release_pulse` of `uln_core_chk`). In some longer runs no record came for 60,000 to 300,000 cycles after such a kill, before the assertion.
-- `tb_random_2` fails: an abort of a HARQ first transmission whose last response has returned answers killed and the job completes aborted, although a combining job on the same process had already read the soft buffer, so that job decodes where it must complete HARQ invalid. Either the process is released before the holder's record is issued, or the abort is taken after that commit point, and the ports do not tell which.
-- `tb_random_order` fails: a combining job posted after its first transmission had passed SEQ completes 2,000 cycles ahead of it, with a payload and soft buffer that differ from the model's, so a process is taken out of slot order without any abort.
