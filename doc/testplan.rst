@@ -161,6 +161,8 @@ in the next cycle.
      - a HARQ job is dispatched only while no other job holds its process. A job aborted while pending holds it from its copy, against the jobs copied after it.
    * - ``a_harq_allow_free``
      - ``dispatch_allow`` of a waiting HARQ job stays low while another dispatched job holds its process
+   * - ``a_harq_copy_order``
+     - a HARQ job is dispatched only after every job of its process copied before it has committed its record
    * - ``a_harq_commit_request``
      - every commit that the lock sees is followed in the next cycle by the record request of the same slot
 
