@@ -568,14 +568,17 @@ the syndrome, CRC and retry flags against the model's values. At 13 lanes
 these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
 ``make pnr-rtl`` runs the same blocks on the RTL core.
 
-``make pnr`` gives the current core RTL at 13 lanes as 49,094 cells from
-synthesis and 58,830 after the repairs up to global routing. These figures,
-the stage times below and the hold buffers under Hold were measured on
-eight flow threads and without the 10 ps hold margin, so they describe the
-flow settings before the current ones. On eight threads detailed routing
-reaches the memory cap in its second iteration. No routed netlist exists
-yet, so ``make pnr-gate`` has not been run. Time and peak resident memory
-of each stage:
+``make pnr`` gives the current core RTL at 13 lanes as 49,138 cells from
+synthesis and 59,553 standard cells and 19 macros after the repairs up to
+global routing, with 3,671 hold buffers added at the clock tree and 795 at
+global routing. After global routing every net has a route without
+overflow, the worst setup slack is +638.3 ps and the worst hold slack
++8.3 ps, with no negative total (the flow's ``5_1_grt.json``). Detailed
+routing has not been run to its end. Its first two iterations on four
+threads took 38 min 30 s and 46 min 43 s, left 17,395 and 3,801
+violations, and peaked at 19.4 GB, close to the 20 GB cap. No routed
+netlist exists yet, so ``make pnr-gate`` has not been run. Time and peak
+resident memory of each stage:
 
 .. list-table::
    :header-rows: 1
@@ -584,23 +587,23 @@ of each stage:
      - Time
      - Peak memory
    * - synthesis (``1_*``)
-     - 2 min 55 s
-     - 0.4 GB
+     - 2 min 43 s
+     - 0.2 GB
    * - floorplan, macro placement, taps and power grid (``2_*``)
-     - 2 min 8 s
-     - 0.5 GB
+     - 2 min 22 s
+     - 0.6 GB
    * - global placement, resizing and detailed placement (``3_*``)
-     - 12 min 25 s
+     - 12 min 13 s
      - 0.9 GB
    * - clock tree and its repairs (``4_1_cts``)
-     - 2 min 58 s
+     - 4 min 16 s
      - 0.9 GB
    * - global routing and its repairs (``5_1_grt``)
-     - 14 min 41 s
-     - 1.7 GB
-   * - detailed routing on eight threads (``5_2_route``), ended in the second iteration
-     - 31 min 19 s
-     - 20.5 GB
+     - 20 min 22 s
+     - 1.8 GB
+   * - detailed routing (``5_2_route``) on four threads, up to 40 percent of its third iteration
+     - 1 h 53 min
+     - 19.4 GB
 
 .. list-table::
    :header-rows: 1
@@ -631,8 +634,8 @@ builds the macros a clock tree of their own, which reaches them later than
 the register tree, and the register-file macro models have a hold time of
 50 ps on every input against a clock-to-output of about 54 ps.
 
-After global routing the 13-lane core holds 3,940 hold buffers (``make pnr``
-without the 10 ps hold margin, counted by instance name in
+Without the 10 ps hold margin, the 13-lane core held 3,940 hold buffers after
+global routing (``make pnr``, counted by instance name in
 ``5_1_grt.odb``):
 
 .. list-table::

@@ -111,7 +111,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Sign-off check | Result | Pass criterion | Make target |
 |---|---|---|---|
 | Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner, older core RTL | 2,871,892 cells, 559,149 um2, 841 macros, worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), TNS 0, per unit in `doc/architecture.rst` | no negative slack | `make synth` |
-| Layout of one core at 13 lanes after global routing, WC and BC | 58,830 standard cells (49,094 from synthesis) and 19 macros, every net routed globally without overflow, worst setup slack +648.0 ps, worst hold slack -0.5 ps at one endpoint, TNS -0.5 ps. Detailed routing did not finish (see known issues), so the pass criteria are not checked | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
+| Layout of one core at 13 lanes after global routing, WC and BC | 59,553 standard cells (49,138 from synthesis) and 19 macros, every net routed globally without overflow, worst setup slack +638.3 ps, worst hold slack +8.3 ps, no negative total. Detailed routing has not been run to its end (see known issues), so the pass criteria are not checked | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
 | Gate-level test of the routed core, started from X | not run, because detailed routing has not finished | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
 | Line and branch coverage of the RTL, cover points | lines 97.3 % (1,191 of 1,224), branches 97.8 % (1,747 of 1,786), every unit at least 96.1 %, 142 of 142 cover points, 104 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
@@ -127,7 +127,7 @@ The coverage, mutant, proof and test figures are those of the 8-processor
 ## Known issues
 
 - The `make synth` figures come from core RTL older than the current one, without the registered APP and sign write controls, the channel read behind the candidate and the lane-dependent widths. The current core RTL has been synthesized at 13 and 32 lanes only.
-- `make pnr` has not passed, because detailed routing of the current 13-lane core ran on eight threads into the flow's 20 GB memory cap in its second iteration (peak 20.5 GB, 17,790 violations left after the first). The default is now four threads, which has not been run to the end. After global routing one endpoint has -0.5 ps of hold slack, which the flow does not repair after routing.
+- `make pnr` has not passed, because detailed routing of the 13-lane core has not been run to its end. On four threads its first two iterations take 85 minutes and 19.4 GB, close to the flow's 20 GB cap, and leave 3,801 violations, so with the 50 minutes of the stages before it the layout takes well over three hours. A smaller core (see the next line) would shorten it.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
