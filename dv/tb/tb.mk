@@ -76,7 +76,7 @@ tb-build: $(TB_SMALL) $(TB_LARGE)
 # $(1) test, $(2) simulator, $(3) plusargs; passes only on exit 0 with PASS as the verdict
 define tb_run
 	@mkdir -p $(BUILD)/$(1)
-	@$(2) +verilator+seed+$(TB_SEED) +cores=$(TB_CORES) +cases=$(TB_CASES) +bulk=$(TB_BULK) $(3) \
+	@$(2) +verilator+seed+$(or $(TB_SEED_$(1)),$(TB_SEED)) +cores=$(TB_CORES) +cases=$(TB_CASES) +bulk=$(TB_BULK) $(3) \
 		$(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/$(1)/coverage.dat) \
 		> $(BUILD)/$(1)/sim.log 2>&1; status=$$?; \
 	grep -E '^(throughput|abort race|vectors|backpressure|irq|.*fetch order|.*cycles from the error)' \

@@ -18,8 +18,8 @@ COV_SMALL_TESTS += $(TB_RANDOM_TESTS)
 $(addprefix run-,$(TB_RANDOM_TESTS)): run-tb_random_%: $(TB_SMALL) random-cases
 	$(call tb_run,tb_random_$*,$(TB_SMALL),+test=random +cycles=6000000 $(TB_RANDOM_ARGS_$*))
 
-run-tb_random_1: TB_SEED := 11
-run-tb_random_2: TB_SEED := 23
-run-tb_random_3: TB_SEED := 37
-run-tb_random_order: TB_SEED := 105
+TB_SEED_tb_random_1 := 11
+TB_SEED_tb_random_2 := 23
+TB_SEED_tb_random_3 := 37
+TB_SEED_tb_random_order := 105
 TB_RANDOM_ARGS_order := +copies=1 +rounds=1 +streams=24 +abort_pct=40

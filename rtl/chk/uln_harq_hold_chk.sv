@@ -135,7 +135,7 @@ module uln_harq_hold_chk
 
   // jobs of one process are dispatched in copy order, each after the records of those before it
   function automatic logic [MAX_JOB_SLOTS-1:0] earlier_of(logic [HARQ_PID_W-1:0] wanted,
-                                                          int unsigned s);
+                                                          logic [SLOT_W-1:0] s);
     logic [MAX_JOB_SLOTS-1:0] found;
     for (int t = 0; t < MAX_JOB_SLOTS; t++) begin
       found[t] = open_slot[t] && harq_job[t] && pid[t] == wanted && copied_before[s][t];
@@ -145,7 +145,7 @@ module uln_harq_hold_chk
 
   a_harq_copy_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dispatch_fire && dispatch_harq |-> earlier_of(dispatch_pid, int'(dispatch_slot)) == '0);
+      dispatch_fire && dispatch_harq |-> earlier_of(dispatch_pid, dispatch_slot) == '0);
 
   // every commit the lock sees is followed by its record's request in the next cycle
   a_harq_commit_request :
