@@ -62,8 +62,7 @@ software uses `include/uln_regs.h`.
 
 ## Build and test
 
-The test command, which CI runs through `.ci/run` one target after the other
-so that it can print the elapsed and processor time of each:
+The test command, which CI runs through `.ci/run`:
 
 ```
 make -k -j$(nproc) -O lint elab test formal mutants coverage
