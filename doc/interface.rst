@@ -365,6 +365,11 @@ it stays set, so no error is lost.
      - 0
      - ENABLE [0]
 
+A decode job reads OFFSET_BG1 and OFFSET_BG2 once, at its dispatch, and all
+its blocks and their retries use the offsets read then. A write to either
+register applies to the jobs dispatched after it. A job dispatched in the
+cycle in which the write takes effect still uses the old value.
+
 Descriptor rings
 ----------------
 
@@ -454,7 +459,9 @@ Memory layouts of a decode job:
   REPORT_ADDR + 4 r.
 * HARQ soft buffer of process p: HARQ_BASE + p HARQ_STRIDE. Block r occupies
   Ncb bytes from offset r S, where S is Ncb rounded up to a multiple of 64,
-  byte i holding circular-buffer position i.
+  byte i holding circular-buffer position i. A combining job reads these
+  bytes with its own Ncb and S, whatever job wrote them, and nothing checks
+  that the earlier transmission had the same block parameters.
 
 Memory layouts of an encode job:
 

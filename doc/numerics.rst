@@ -162,9 +162,11 @@ Channel bank contents
 The value the decoder reads for codeword position b of the block is:
 
 * +127 when b is a filler position (K' <= b < K);
-* 0 when b is in the punctured columns 0 and 1, at or beyond circular-buffer
-  position Ncb, or was not received;
-* the combined soft value otherwise.
+* 0 when b is in the punctured columns 0 and 1 or at or beyond
+  circular-buffer position Ncb;
+* without HARQ, the combined soft value when b was received and 0 otherwise;
+* with HARQ, the value after HARQ combining (below), also when b was not
+  received in this transmission.
 
 Filler positions are forced at every read, so a column that holds only
 filler bits reads correctly without being written.
@@ -176,28 +178,28 @@ With HARQ in use, each position of the block's circular buffer, 0 to Ncb - 1,
 holds ``sat(h + x, 127)``, where h is the stored soft value and x the
 combined value of this transmission (0 where nothing was received). A first
 transmission takes h = 0 and does not read the buffer. The result is written
-back to the soft buffer and loaded into the channel bank. Filler positions
-are stored as +127.
+back to the soft buffer. Filler positions are stored as +127.
 
 Active layers
 -------------
 
 Let T be the highest codeword column that holds channel information: the
 highest column written by this transmission or, with HARQ, holding a
-nonzero stored value. Layers 0 to 3 are always processed. An extension layer
-l (l >= 4) is processed when its degree-one parity column, column 22 + l for
-BG1 and 10 + l for BG2, is at or below T. The active layers are therefore
-layers 0 to max(3, T - 22) for BG1 and 0 to max(3, T - 10) for BG2, and
-M_a is their number. An inactive layer would carry zero messages, so leaving
-it out does not change the result of the active ones.
+nonzero stored value h before combining. Layers 0 to 3 are always
+processed. An extension layer l (l >= 4) is processed when its degree-one
+parity column, column 22 + l for BG1 and 10 + l for BG2, is at or below T.
+The active layers are therefore layers 0 to max(3, T - 22) for BG1 and 0 to
+max(3, T - 10) for BG2, and M_a is their number. An inactive layer would
+carry zero messages, so leaving it out does not change the result of the
+active ones.
 
 Layered offset min-sum
 ----------------------
 
 The active layers are processed in the layer order of the generated code
-table (file ``rtl/core/uln_code_schedule.txt``), which lists, for each base
-graph, the layer order and, per layer, the column read and write orders.
-Only the layer order affects values.
+table (file ``rtl/core/uln_code_schedule.txt``), skipping the inactive ones.
+The table lists, for each base graph, the layer order and, per layer, the
+column read and write orders. Only the layer order affects values.
 
 Before the first layer, APP(b) is the channel bank value of position b,
 sign-extended to 9 bits. Check messages are zero in the first sweep of each
@@ -241,8 +243,8 @@ When the counter reaches M_a after a layer, the current hard decisions
 satisfy every active check. With early termination enabled the core stops
 after that layer, and no later layer changes any value. The counter starts
 at 0 at each attempt, so the earliest stop is after the last layer of the
-first sweep. A block that already satisfies every check when loaded stops
-there with one iteration used.
+first sweep. A block whose hard decisions satisfy every active check when
+loaded stops after the first sweep, with one iteration used.
 
 A position read as zero (punctured, not received, or in a partly received
 column) has the hard decision 0. If its bit is 1, the first layer that
@@ -280,21 +282,24 @@ Retry
 
 When retry is built and enabled in the descriptor, a block whose CRC check
 fails is decoded once more from the unchanged channel bank, with the retry
-offset and the same cap. The syndrome flag alone does not cause a retry,
-because a block that converges in its last sweep passes its CRC with the
-flag clear, and a second attempt would only put it at risk. The retry offset is the
-descriptor's when it overrides, otherwise the register default for the base
-graph. The second attempt's hard decisions, iterations, syndrome flag and
-CRC flag are reported, with the retried flag set.
+offset and the same iteration cap and early-termination setting. The
+syndrome flag alone does not cause a retry, because a block that converges
+in its last sweep passes its CRC with the flag clear, and a second attempt
+would only put it at risk. The retry offset is the descriptor's when it
+overrides, otherwise the register default for the base graph. The second
+attempt's hard decisions, iterations, syndrome flag and CRC flag are
+reported, with the retried flag set.
 
 Output
 ------
 
 For C above 1 the payload bits of block r are its first K' - 24 hard
-decisions, and the transport block is the concatenation over r of these.
-For C equal to 1 it is the block's first A + L hard decisions. The first A
-bits are the payload, and the TB CRC is checked over all A + L. Payload bit i
-is written to byte floor(i / 8), bit 7 - (i mod 8), of the output buffer.
+decisions, and the transport block is the first A + L bits of the
+concatenation over r of these, so the padding of the last block is left
+out. For C equal to 1 it is the block's first A + L hard decisions. The
+first A bits are the payload, and the TB CRC is checked over all A + L.
+Payload bit i is written to byte floor(i / 8), bit 7 - (i mod 8), of the
+output buffer.
 
 Report word r carries block r's iterations used, syndrome flag, CRC flag and
 retried flag. The completion record carries the TB CRC flag, the number of
