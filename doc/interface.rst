@@ -370,6 +370,12 @@ its blocks and their retries use the offsets read then. A write to either
 register applies to the jobs dispatched after it. A job dispatched in the
 cycle in which the write takes effect still uses the old value.
 
+HARQ_BASE_LO, HARQ_BASE_HI and HARQ_STRIDE are read again for every block,
+when its soft-buffer transfers start, and HARQ_STRIDE also once at dispatch
+for the C S check. Software must therefore change them only while no HARQ
+job is pending or in a slot, for example under QUIESCE with every slot
+empty. A write while a HARQ job runs moves its later blocks.
+
 Descriptor rings
 ----------------
 
