@@ -3,7 +3,8 @@ module uln_formal_harq_lock
 #(
     parameter int unsigned JOB_SLOTS = 2,
     parameter int unsigned ENTRIES   = 2,
-    parameter int unsigned PID_BITS  = 2
+    parameter int unsigned PID_BITS  = 2,
+    parameter int unsigned CHECKS    = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -365,7 +366,7 @@ module uln_formal_harq_lock
   assign check_combining = slot_harq[take_slot] && !slot_job[take_slot].desc.harq_first;
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && CHECKS[0]) begin
       for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
         for (int t = s + 1; t < MAX_JOB_SLOTS; t++) begin
           assert (!(combining[s] && combining[t] && slot_job[s].desc.harq_pid
@@ -386,6 +387,34 @@ module uln_formal_harq_lock
       for (int e = 0; e < ENTRIES; e++) begin
         for (int f = e + 1; f < ENTRIES; f++) begin
           assert (!(entry_valid[e] && entry_valid[f] && entry_pid[e] == entry_pid[f]));
+        end
+      end
+    end
+  end
+
+  // The owner hold of a waiting job is proved to imply its copy-order hold. The hold by a job
+  // aborted while pending does not, because that job may have been copied after the waiting one.
+  // The cover reaches such a state, which needs three slots.
+  logic [MAX_JOB_SLOTS-1:0] owner_hold;
+  logic [MAX_JOB_SLOTS-1:0] abort_hold;
+  logic [MAX_JOB_SLOTS-1:0] order_hold;
+
+  always_comb begin
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      owner_hold[s] = (u_harq_lock.owner & u_harq_lock.same_pid[s]) != '0;
+      abort_hold[s] = (u_harq_lock.abort_owner & u_harq_lock.same_pid[s]) != '0;
+      order_hold[s] = u_harq_lock.earlier[s] != '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (CHECKS[1] && u_job_table.waiting[s] && owner_hold[s]) begin
+          assert (order_hold[s]);
+        end
+        if (CHECKS[2]) begin
+          cover (u_job_table.waiting[s] && abort_hold[s] && !order_hold[s]);
         end
       end
     end
