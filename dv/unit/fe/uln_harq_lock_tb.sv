@@ -401,8 +401,51 @@ module uln_harq_lock_tb;
       fail("combining job neither dispatched nor rejected");
   endtask
 
+  // A job aborted while pending holds its process from its copy, also against a combining job
+  // copied before it, so that job waits for both records and then finds the aborted job's entry.
+  task automatic pending_abort_trial();
+    int holder;
+    int waiter;
+    int aborted;
+    reset_lock();
+    copy_harq_job(0, 0, 1'b1, holder);
+    repeat (4) step();
+    if (!dispatched[holder]) fail("first transmission not dispatched");
+    copy_harq_job(1, 0, 1'b0, waiter);
+
+    abort_queue = QUEUE_W'(2);
+    abort_seq   = '0;
+    abort_valid = 1'b1;
+    step();
+    abort_valid = 1'b0;
+    while (!abort_done) step();
+    step();
+    if (abort_status != ABORT_PENDING)
+      fail($sformatf("abort answered %0d, pending expected", abort_status));
+    step();
+    copy_harq_job(2, 0, 1'b0, aborted);
+    if (!slot_killed[aborted]) fail("pending abort not met at the copy");
+
+    end_job(holder);
+    commit_at = -1;
+    commit_and_free(holder);
+    repeat (10) step();
+    if (dispatched[waiter] || slot_rejected[waiter])
+      fail("combining job taken while an aborted job holds its process");
+
+    commit_at = -1;
+    commit_and_free(aborted);
+    repeat (10) step();
+    if (!in_table()) fail("aborted job did not enter its process");
+    if (dispatched[waiter]) fail("combining job dispatched on a process in the table");
+    if (!slot_rejected[waiter]) fail("combining job not rejected");
+    $display("combining job copied before a pending-aborted job %s",
+             slot_rejected[waiter] ? "rejected after both records" : "not rejected");
+  endtask
+
   initial begin
     calibrate();
+    pending_abort_trial();
     for (int entered = 0; entered < 2; entered++) begin
       for (int placed = -2; placed <= 2; placed++) meet_trial(entered[0], placed);
     end
