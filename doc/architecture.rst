@@ -145,6 +145,14 @@ second set is empty. The second set keeps the jobs of one process in copy
 order when the earlier one waits behind its own ring and a job of another
 ring could otherwise pass it.
 
+A job aborted while pending is never dispatched, so its owner bit is set at
+the copy instead and cleared with the others. This bit also holds a job of
+the process that was copied earlier and still waits, which the second set
+does not cover. Such a job is checked against the table only after the
+aborted job's entry has been made, and a combining job then completes HARQ
+invalid. For a waiting job, the owner bits of dispatched jobs hold nothing
+that the second set does not already hold (``formal_harq_lock_order``).
+
 The invalid-process table has eight entries of a process number and a valid
 bit. It is updated one cycle after a commit, in the same cycle as the owner
 bit is cleared, so a combining job waiting on the process sees the new entry

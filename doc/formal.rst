@@ -198,6 +198,24 @@ defaults.
      - proved in 33 to 57 s
      - ``a_harq_one_job``, ``a_harq_one_owner`` and ``a_harq_entry_once`` in
        ``rtl/chk/uln_fe_chk.sv``
+   * - A waiting HARQ job held by the owner bit of a dispatched job of its
+       process is also held by its earlier-job set
+     - as above, proof ``formal_harq_lock_order``
+     - JOB_SLOTS 3, 2 table entries, 2-bit process numbers
+     - abc pdr
+     - unbounded
+     - proved in 169 s
+     - owner-hold assertion in ``formal/uln_formal_harq_lock.sv``, no
+       simulation twin
+   * - A waiting HARQ job can be held by the owner bit of a job aborted
+       while pending that was copied after it, with its earlier-job set
+       empty (cover)
+     - as above, proof ``formal_harq_lock_hold``
+     - as above
+     - smtbmc yices
+     - 12 cycles
+     - reached at step 10 or 11 for every slot, 16 s
+     - cover in ``formal/uln_formal_harq_lock.sv``
 
 The front-end properties without a listed twin file are in
 ``formal/uln_formal_fe_jobs_chk.sv``.
@@ -300,10 +318,11 @@ Running
 ``make formal`` runs every task of every proof side by side, the long
 proofs first, and fails when any task fails, errors, times out, ends
 undecided, has no proof file or leaves no verdict. CI runs it. Every proof
-except ``formal_fe_content``, ``formal_fe_posted`` and
-``formal_harq_pass_beats`` is also a test of ``make test`` with a limit of
+except ``formal_fe_content``, ``formal_fe_posted``,
+``formal_harq_pass_beats``, ``formal_harq_lock_order`` and
+``formal_harq_lock_hold`` is also a test of ``make test`` with a limit of
 two minutes a task, run as ``make run-formal_cnu_min`` for example. Those
-three run under the ``formal`` target only, with a limit of 30 minutes a
+five run under the ``formal`` target only, with a limit of 30 minutes a
 task, because their run times pass two minutes. ``formal_harq_lock`` is a
 test with a limit of 30 minutes, as explained below. A limit is processor
 time of each solver process, and a task also stops after four times its
@@ -324,3 +343,13 @@ therefore has the 30-minute limit of the long proofs. The proof keeps its
 size and engine, because pdr does not close reliably on 1-bit process
 numbers, k-induction with smtbmc yices ends undecided, and the properties
 proved one at a time take no less time than the three together.
+
+``formal_harq_lock_order`` and ``formal_harq_lock_hold`` show why the owner
+bits stay in ``uln_harq_lock`` next to the earlier-job sets. The owner bits of dispatched jobs are implied,
+but the owner bit of a job aborted while pending is not, because that job
+may have been copied after the job it holds. That needs a third slot, one
+for a dispatched job that the pipeline has not accepted, so JOB_SLOTS 2
+cannot reach it and both rows run with 3 slots. The order proof takes about
+three minutes and runs under the ``formal`` target only, as does the cover.
+No fault has been seeded for the order proof. ``harq_lock_meet`` checks the
+same case in simulation.
