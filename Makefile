@@ -14,12 +14,12 @@ export TMPDIR ?= /tmp
 # Verilator's makefiles compile through OBJCACHE. Every build compiles the same runtime again, and
 # a mutant copy mostly the same model files, so one cache in the top build folder serves them all.
 # The base folder makes the include paths of the copies relative, and the sloppiness lets ccache
-# take files that read verilator's precompiled headers.
+# take files that read verilator's precompiled headers and headers written just before the compile.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
-export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 # common verilator options for simulation builds

@@ -344,6 +344,9 @@ Builds with the same compiler flags then share the compiled Verilator
 runtime, and a mutant copy can share every file whose C++ the mutation
 leaves unchanged. Paths under the top folder are hashed as relative paths
 (``CCACHE_BASEDIR``), so that a copy of the tree finds the same entries.
+The unchanged copy on which ``make mutants`` first builds and runs each
+mutant test therefore takes the objects of the tree's own build of that test
+when ``make test`` has made it earlier in the same command.
 ``.ci/run`` installs ``ccache``.
 
 Tests

@@ -388,12 +388,14 @@ class Runner:
         self.baseline_passed = {}
         self.tools = tool_versions() if shutil.which("strace") else None
         self.cache = {}
-        # the copies differ from one another in one line, so most of their generated C++ is shared
+        # The copies differ from one another in one line, so most of their generated C++ is shared.
+        # The unchanged copy builds what make test builds in the tree, so the calling make's cache
+        # is used where it has one, with a base folder that holds the tree and the copies.
         if shutil.which("ccache"):
             self.cache = {
                 "OBJCACHE": "ccache",
-                "CCACHE_DIR": os.path.abspath(os.path.join(WORK, "ccache")),
-                "CCACHE_BASEDIR": os.path.abspath(WORK),
+                "CCACHE_DIR": os.environ.get("CCACHE_DIR") or os.path.abspath(os.path.join(WORK, "ccache")),
+                "CCACHE_BASEDIR": os.path.commonpath([os.getcwd(), os.path.abspath(WORK)]),
                 "CCACHE_NOHASHDIR": "1",
                 # verilator writes the headers just before it compiles them
                 "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
