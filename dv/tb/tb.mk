@@ -31,7 +31,9 @@ TB_COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(COV_INSTR
 
 # the slow-path code (constructors, coverage point tables, settle) runs once, so it is compiled
 # without optimization, which takes much of the build time off an instrumented build
-TB_OPT_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+# The fast path at -O1 compiles in half the time of -O2, and the 32-lane tests ran as fast on it.
+TB_OPT_FAST := -O1
+TB_OPT_FLAGS = -MAKEFLAGS "OPT_FAST=$(TB_OPT_FAST) OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 
 # The testbench builds are compiled by jobs of their own outside make's job server, where
 # verilator's make would take one slot at a time behind shorter work that no test waits for. The
