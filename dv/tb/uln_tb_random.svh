@@ -18,6 +18,7 @@ class uln_tb_random_item;
   bit abort_requested;
   bit done_before_abort;
   int outcome = -1;
+  bit abort_cut;
 
   // resolved when the record lands in the completion ring
   bit landed;

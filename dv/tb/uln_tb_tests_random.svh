@@ -10,6 +10,13 @@
   bit random_trace;
   int unsigned stall_cycles = 30_000;
 
+  // plan of the run, and every item posted since it was last judged
+  uln_tb_vec random_defaults;
+  uln_tb_vec random_spare[$];
+  uln_tb_random_item random_rounds[int][$];
+  int random_round_count = 4;
+  uln_tb_random_item random_posted[$];
+
   task automatic run_random(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -97,6 +104,7 @@
     logic [1:0] resp = $urandom % 2 ? 2'b10 : 2'b11;
     env.post(job);
     board.add(item);
+    random_posted.push_back(item);
 
     // error rule on one buffer of the job
     case (item.error_on)
@@ -313,8 +321,8 @@
     if (!item.landed) env.fail($sformatf("%s: record read without its write being seen", who));
     if (item.rule != null && item.rule.hits != 0) random_errors_hit++;
 
-    // abort outcome against the status
-    if (item.abort_requested) begin
+    // abort outcome against the status, unless a reset cut the abort short
+    if (item.abort_requested && !item.abort_cut) begin
       if (item.outcome < 0) env.fail($sformatf("%s: abort outcome never read", who));
       else if (item.done_before_abort)
         env.check(item.outcome == int'(hdr("ULN_ABORT_REFUSED")), $sformatf(
@@ -458,11 +466,10 @@
              extra.size(), env.cycle() - start);
   endtask
 
-  task automatic test_random();
+  // streams of jobs, their fates, and the rounds they run in
+  task automatic random_plan();
     uln_tb_vec list[$];
-    uln_tb_vec spare[$];
     uln_tb_random_item streams[$];
-    uln_tb_random_item rounds[int][$];
     int count = 4;
     int copies = 3;
     int limit = 0;
@@ -477,6 +484,7 @@
     void'($value$plusargs("abort_pct=%d", abort_pct));
     void'($value$plusargs("error_pct=%d", error_pct));
     void'($value$plusargs("streams=%d", limit));
+    random_round_count = count;
     random_trace = $test$plusargs("trace");
     cases("stress.vec", list);
     board = new(env);
@@ -485,7 +493,8 @@
       random_axil_watch();
     join_none
     env.reset();
-    env.start(list[0], 8'hFF, 8, 16);
+    random_defaults = list[0];
+    env.start(random_defaults, 8'hFF, 8, 16);
 
     // streams: one job, or the transmissions of one process in order
     for (int pass = 0; pass < copies; pass++) begin
@@ -494,7 +503,7 @@
         uln_tb_vec vec = list[i];
         uln_tb_random_item item;
         if (!env.model_decides(vec)) continue;
-        if (pass == 0 && vec.get("harq") == 0) spare.push_back(vec);
+        if (pass == 0 && vec.get("harq") == 0) random_spare.push_back(vec);
         item = random_item(vec);
         if (vec.get("harq") != 0 && vec.get("harq_first") == 0) begin
           if (last == null || last.job.vec.get("harq_pid") != vec.get("harq_pid"))
@@ -511,14 +520,14 @@
     end
     streams.shuffle();
     if (limit > 0 && limit < streams.size()) streams = streams[0:limit-1];
-    foreach (streams[i]) rounds[i%count].push_back(streams[i]);
+    foreach (streams[i]) random_rounds[i%count].push_back(streams[i]);
 
     // fates, processes and overlap of the transmissions of one process
     for (int r = 0; r < count; r++) begin
       harq_fates = 0;
-      if (!rounds.exists(r)) continue;
-      foreach (rounds[r][i]) begin
-        uln_tb_random_item item = rounds[r][i];
+      if (!random_rounds.exists(r)) continue;
+      foreach (random_rounds[r][i]) begin
+        uln_tb_random_item item = random_rounds[r][i];
         while (item != null) begin
           uln_tb_random_item earlier = item.earlier;
           if (random_fate(item, harq_fates)) harq_fates++;
@@ -547,12 +556,21 @@
 
     $display("random: %0d streams in %0d rounds, %0d aborts and %0d error responses planned",
              streams.size(), count, planned_aborts, planned_errors);
-    for (int r = 0; r < count; r++) if (rounds.exists(r)) random_round(r, rounds[r], spare);
+  endtask
 
+  function void random_summary();
     $display("random: statuses %p, abort outcomes %p, %0d error rules, %0d hit, %0d overlapping transmissions",
              board.status_count, random_aborts, random_errors, random_errors_hit,
              random_overlaps);
     env.check(board.status_count.exists(int'(hdr("ULN_ST_ABORTED"))) && board.status_count.exists(
               int'(hdr("ULN_ST_BUS_ERROR"))) && board.status_count.exists(int'(hdr(
               "ULN_ST_HARQ_INVALID"))), "the run did not reach aborted, bus error and HARQ invalid");
+  endfunction
+
+  task automatic test_random();
+    random_plan();
+    for (int r = 0; r < random_round_count; r++) begin
+      if (random_rounds.exists(r)) random_round(r, random_rounds[r], random_spare);
+    end
+    random_summary();
   endtask
