@@ -217,6 +217,28 @@ module uln_tb_axi_chk
   assert property (@(posedge clk) !$past(rst_n) |-> !awvalid && !wvalid && !arvalid)
   else $error("%s: master valid high while in reset", NAME);
 
+  // No channel completes a transfer at an edge that follows one where rst_n was sampled low. The
+  // memory model stands for the interconnect port, which is reset with the same rst_n, so the R and
+  // B checks hold the testbench to that. rst_n_before is high before the first edge so that a
+  // random start is not taken for a reset.
+  logic rst_n_before = 1'b1;
+
+  always @(posedge clk) rst_n_before <= rst_n;
+
+  no_transfer_in_reset :
+  assert property (@(posedge clk) !rst_n_before |-> !aw_fire && !w_fire && !ar_fire && !r_fire &&
+      !b_fire)
+  else
+    $error(
+        "%s: transfer in reset or in the first cycle after it (aw %0d w %0d ar %0d r %0d b %0d)",
+        NAME,
+        aw_fire,
+        w_fire,
+        ar_fire,
+        r_fire,
+        b_fire
+    );
+
   // coverage
   cover_write_before_address :
   cover property (@(posedge clk) disable iff (!rst_n) data_ahead != 0);

@@ -93,13 +93,33 @@ module uln_tb_axil_chk
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_addressed != 0)
   else $error("axil: read data before the address was accepted");
 
-  // nothing is accepted or answered once reset has been sampled, and accesses are taken again
-  // in the first cycle with rst_n high
+  // rst_n at the edge before, high before the first edge so that a random start is not taken for
+  // a reset
+  logic rst_n_before = 1'b1;
+
+  always @(posedge clk) rst_n_before <= rst_n;
+
+  // The ready and valid outputs are gated by rst_n, so nothing is accepted or answered in any reset
+  // cycle, the first included. Responses and irq stay low from the first edge that samples the
+  // reset through the first cycle with rst_n high, in which every request presented is taken.
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && !$past(
-      rst_n
-  ) |-> !awready && !wready && !arready && !bvalid && !rvalid && !irq)
-  else $error("axil: ready, response valid or irq high while in reset");
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  else $error("axil: ready or response valid high while rst_n is low");
+
+  quiet_after_reset :
+  assert property (@(posedge clk) !rst_n_before |-> !bvalid && !rvalid && !irq)
+  else $error("axil: response valid or irq high in reset or in the first cycle after it");
+
+  first_cycle_taken :
+  assert property (@(posedge clk) rst_n && !rst_n_before |-> (!awvalid || awready) &&
+      (!wvalid || wready) && (!arvalid || arready))
+  else
+    $error(
+        "axil: request not taken in the first cycle after reset (awready %0d wready %0d arready %0d)",
+        awready,
+        wready,
+        arready
+    );
 
   cover_write_read_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) awvalid && arvalid && awaddr == araddr);
