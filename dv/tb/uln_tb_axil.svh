@@ -142,23 +142,29 @@ class uln_tb_axil;
     busy = 0;
   endtask
 
-  // reset, then a read and a write both presented in the first cycle after it
+  // reset, then a read and a write both presented in the first cycle after it, or one of the two
   task automatic reset(int unsigned cycles, bit [15:0] read_addr, output bit [31:0] read_data,
-                       input bit [15:0] write_addr, input bit [31:0] write_data);
+                       input bit [15:0] write_addr, input bit [31:0] write_data,
+                       input bit read_on = 1, input bit write_on = 1);
     idle_bus();
     vif.rst_n <= 1'b0;
     repeat (cycles) @(posedge vif.clk);
     busy = 1;
-    vif.rst_n   <= 1'b1;
-    vif.arvalid <= 1'b1;
-    vif.araddr  <= read_addr;
-    vif.awvalid <= 1'b1;
-    vif.awaddr  <= write_addr;
-    vif.wvalid  <= 1'b1;
-    vif.wdata   <= write_data;
-    vif.wstrb   <= 4'hF;
+    vif.rst_n <= 1'b1;
+    if (read_on) begin
+      vif.arvalid <= 1'b1;
+      vif.araddr  <= read_addr;
+    end
+    if (write_on) begin
+      vif.awvalid <= 1'b1;
+      vif.awaddr  <= write_addr;
+      vif.wvalid  <= 1'b1;
+      vif.wdata   <= write_data;
+      vif.wstrb   <= 4'hF;
+    end
+    read_data = '0;
     fork
-      begin
+      if (read_on) begin
         do @(posedge vif.clk); while (!vif.arready);
         vif.arvalid <= 1'b0;
         vif.rready  <= 1'b1;
@@ -167,7 +173,7 @@ class uln_tb_axil;
         read_data = vif.rdata;
         if (vif.rresp != 2'b00) error("read response after reset is not OKAY");
       end
-      begin
+      if (write_on) begin
         bit aw_done = 0;
         bit w_done = 0;
         while (!(aw_done && w_done)) begin
@@ -187,7 +193,7 @@ class uln_tb_axil;
         if (vif.bresp != 2'b00) error("write response after reset is not OKAY");
       end
     join
-    accesses += 2;
+    accesses += 32'(read_on) + 32'(write_on);
     busy = 0;
   endtask
 endclass
