@@ -195,13 +195,19 @@ The AXI4 checker holds these properties on both masters:
      - a response only for an open burst of its ID
    * - ``quiet_in_reset``
      - ``awvalid``, ``wvalid`` and ``arvalid`` are low at every edge after one where ``rst_n`` was sampled low
+   * - ``no_transfer_in_reset``
+     - no channel completes a handshake at an edge after one where ``rst_n`` was sampled low. The R and B handshakes depend on the memory model too, which stands for an interconnect port reset with the same ``rst_n``
 
 The AXI4-Lite checker holds handshake stability on all five channels, OKAY
-responses, a write response only after both address and data were taken, read
-data only after an address, and ``awready``, ``wready``, ``arready``,
-``bvalid``, ``rvalid`` and ``irq`` low at every edge where ``rst_n`` is low
-and was already low at the edge before. Accesses may be taken again in the
-first cycle with ``rst_n`` high. The design's own AXI checker,
+responses, a write response only after both address and data were taken, and
+read data only after an address. ``awready``, ``wready``, ``arready``,
+``bvalid`` and ``rvalid`` must be low at every edge where ``rst_n`` is low,
+the first reset cycle included, because the interface specification gates
+them by ``rst_n``. ``bvalid``, ``rvalid`` and ``irq`` must be low at every
+edge after one where ``rst_n`` was sampled low, which takes in the first cycle
+with ``rst_n`` high, and in that cycle every request presented on AW, W or AR
+must be taken. The specification says nothing of the masters' ``bready`` and
+``rready`` in reset, so they are not checked. The design's own AXI checker,
 ``rtl/chk/uln_axi_chk.sv``, is bound on both masters as well.
 
 Probe
@@ -730,6 +736,11 @@ bare build or the build without retry.
      - The checks of ``tb_random_1`` on a short run with simulator seed 105: one pass of 24 streams in one round, with an abort drawn for about two jobs in five.
      -
      - order of two jobs on one process under random traffic
+   * - ``tb_random_reset_1``, ``tb_random_reset_2``
+     - 32
+     - The traffic and checks of ``tb_random_1`` with ``stress.vec`` once over, simulator seeds 53 and 71, cut by seven resets placed over the first three of the four rounds (a reset whose port state did not come in its round waits for it in a later one): one while bursts are open on both masters, one in the middle of a HARQ write burst, one while a descriptor read is open, one while a completion record write waits for its response, one during an AXI-Lite write, one during an AXI-Lite read (both with jobs open) and one at a random cycle, each after a random delay of 1,000 to 31,000 cycles. Two resets last one cycle and the others 2 to 32. In the first cycle with ``rst_n`` high a read of a register with a known reset value, a write of a random value to a read-write register, both, or both on the same register are presented, and the read must return the reset value, or the written value when both name one register. The written register must read back the value within its fields, and after it is restored every register must hold its reset value. The memory model drops the open bursts without a response and keeps the memory, including the beats of a write burst it had taken. Jobs whose record was read before the reset are judged up to it. No burst may reach the buffers of a job cut short, and none may be presented before CONTROL.ENABLE is set again on rings and a completion ring at new addresses. A job cut short is posted again without abort or error, from the first transmission of its process when it is a HARQ job, and must match the model with its soft buffer. A transmission not yet posted goes on after the reset when every transmission before it since the last first transmission completed with the model's status. The bound checkers hold the reset rules at the ports, and every planned reset must have come.
+     - 
+     - R3 under random traffic, reset in mid-traffic and an access in the first cycle after it
    * - ``tb_encode_loop``
      - 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.

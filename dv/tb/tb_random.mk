@@ -23,3 +23,18 @@ TB_SEED_tb_random_2 := 23
 TB_SEED_tb_random_3 := 37
 TB_SEED_tb_random_order := 105
 TB_RANDOM_ARGS_order := +copies=1 +rounds=1 +streams=24 +abort_pct=40
+
+# the same traffic cut by resets at random points, on two seeds
+TB_RANDOM_RESET_TESTS := $(addprefix tb_random_reset_,1 2)
+
+TESTS += $(TB_RANDOM_RESET_TESTS)
+COV_SMALL_TESTS += $(TB_RANDOM_RESET_TESTS)
+
+.PHONY: $(addprefix run-,$(TB_RANDOM_RESET_TESTS))
+
+$(addprefix run-,$(TB_RANDOM_RESET_TESTS)): run-tb_random_reset_%: $(TB_SMALL) random-cases
+	$(call tb_run,tb_random_reset_$*,$(TB_SMALL),+test=random_reset +cycles=8000000 $(TB_RANDOM_RESET_ARGS))
+
+TB_SEED_tb_random_reset_1 := 53
+TB_SEED_tb_random_reset_2 := 71
+TB_RANDOM_RESET_ARGS := +copies=1

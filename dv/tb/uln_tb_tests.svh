@@ -65,6 +65,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_spec.svh"
   `include "uln_tb_tests_numerics.svh"
   `include "uln_tb_tests_random.svh"
+  `include "uln_tb_tests_random_reset.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);

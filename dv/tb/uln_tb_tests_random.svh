@@ -21,6 +21,7 @@
     found = 1'b1;
     case (name)
       "random": test_random();
+      "random_reset": test_random_reset();
       default: found = 1'b0;
     endcase
   endtask
