@@ -37,4 +37,4 @@ $(addprefix run-,$(TB_RANDOM_RESET_TESTS)): run-tb_random_reset_%: $(TB_SMALL) r
 
 TB_SEED_tb_random_reset_1 := 53
 TB_SEED_tb_random_reset_2 := 71
-TB_RANDOM_RESET_ARGS := +copies=1
+TB_RANDOM_RESET_ARGS := +resets=14

@@ -328,10 +328,10 @@
     if (!env.harq_en) $fatal(1, "FAIL: this test needs a build with the HARQ combiner");
     random_plan();
 
-    // the shortest reset, one sampled edge, comes at least twice
+    // one reset in four has the shortest length, one sampled edge
     for (int k = 0; k < resets; k++) begin
       reset_kinds.push_back(kinds[k%kinds.size()]);
-      reset_lengths.push_back(k < 2 ? 1 : 2 + $urandom % 31);
+      reset_lengths.push_back(k % 4 == 0 ? 1 : 2 + $urandom % 31);
     end
     reset_kinds.shuffle();
     reset_lengths.shuffle();
