@@ -179,10 +179,11 @@ module uln_datapath_chk_chan
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid_pipe[CHAN_LATENCY-1] |-> &rd_lane_ok);
 
-  // a read that is not taken leaves the decoder word as it was
+  // a read that is not taken leaves the decoder word as it was. A read in flight when a reset of
+  // one cycle comes still moves the unreset output stage, so the cycle after a reset is left out.
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rd_valid_pipe[CHAN_LATENCY-1] |-> $stable(rd_data));
+      !rd_valid_pipe[CHAN_LATENCY-1] && $past(rst_n) |-> $stable(rd_data));
 
 endmodule
 `default_nettype wire
