@@ -158,7 +158,7 @@ in the next cycle.
    * - Property
      - Rule
    * - ``a_harq_dispatch_free``
-     - a HARQ job is dispatched only while no other job holds its process. A job aborted while pending holds it from its copy, against the jobs copied after it.
+     - a HARQ job is dispatched only while no other job holds its process. A job aborted while pending holds it from its copy, against every other job of the process that has not been dispatched.
    * - ``a_harq_allow_free``
      - ``dispatch_allow`` of a waiting HARQ job stays low while another dispatched job holds its process
    * - ``a_harq_copy_order``

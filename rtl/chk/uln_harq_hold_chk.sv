@@ -101,14 +101,12 @@ module uln_harq_hold_chk
     end
   end
 
-  // slots other than s that hold process p; a job aborted while pending only counts for the
-  // jobs copied after it
+  // slots other than s that hold process p
   function automatic logic [MAX_JOB_SLOTS-1:0] holders_of(logic [HARQ_PID_W-1:0] wanted,
                                                           int unsigned s);
     logic [MAX_JOB_SLOTS-1:0] found;
     for (int t = 0; t < MAX_JOB_SLOTS; t++) begin
-      found[t] = holding[t] && harq_job[t] && pid[t] == wanted && t != s
-          && (!aborted_holder[t] || copied_before[s][t]);
+      found[t] = holding[t] && harq_job[t] && pid[t] == wanted && t != s;
     end
     return found;
   endfunction
