@@ -568,6 +568,15 @@ the syndrome, CRC and retry flags against the model's values. At 13 lanes
 these are nine blocks: BG1 at Zc 2 and 10, and BG2 at Zc 7.
 ``make pnr-rtl`` runs the same blocks on the RTL core.
 
+The flow writes ``6_final.v`` flat and without its physical-only cells
+(taps, fillers and decaps), so ``empty.v`` only matters for a netlist
+written with them. The cell models have no delays, so the clock tree
+orders the flops by simulation steps alone. The flow puts every register
+seven buffers behind ``clk`` and the macros two or three, and the macro
+models update their outputs with nonblocking assignments, so neither
+group sees the other's new values at the edge that made them. A tree with
+registers at different depths would have to be checked again.
+
 ``make pnr`` gives the current core RTL at 13 lanes as 49,138 cells from
 synthesis and 59,553 standard cells and 19 macros after the repairs up to
 global routing, with 3,671 hold buffers added at the clock tree and 795 at
@@ -577,8 +586,12 @@ overflow, the worst setup slack is +638.3 ps and the worst hold slack
 routing has not been run to its end. Its first two iterations on four
 threads took 38 min 30 s and 46 min 43 s, left 17,395 and 3,801
 violations, and peaked at 19.4 GB, close to the 20 GB cap. No routed
-netlist exists yet, so ``make pnr-gate`` has not been run. Time and peak
-resident memory of each stage:
+netlist exists yet. The netlist of ``5_1_grt.odb``, written with the final
+stage's ``write_verilog`` options, passes ``make pnr-gate`` with
+``PNR_RESULTS`` pointed at it: control outputs known for 40 cycles after
+one cycle of reset and 9 of 9 blocks as the model, in 5 s of build at
+0.54 GB and 7 min 38 s of simulation at 0.2 GB. Time and peak resident
+memory of each stage:
 
 .. list-table::
    :header-rows: 1

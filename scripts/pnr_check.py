@@ -112,12 +112,15 @@ def main():
         if drc_errors != 0 or drc_listed != 0:
             failures.append("router DRC violations")
 
-        # The layout report is written after the flow's final report, so an older one is left
-        # from an earlier run.
+        # Each file is written after the one before it, so an older one is left from an earlier
+        # run.
         layout_report = reports / "uln_pnr.rpt"
         found = sections(layout_report)
-        if layout_report.stat().st_mtime < (logs / "6_report.json").stat().st_mtime:
-            raise ReportError(f"{layout_report} is older than the layout it reports")
+        order = [reports / "5_route_drc.rpt", logs / "5_2_route.json", logs / "6_report.json",
+                 layout_report]
+        for earlier, later in zip(order, order[1:]):
+            if later.stat().st_mtime < earlier.stat().st_mtime:
+                raise ReportError(f"{later} is older than {earlier.name}, left from an earlier run")
 
         # slack per corner
         title = "slack per corner (ps)"
