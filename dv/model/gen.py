@@ -102,6 +102,13 @@ class VectorSet:
                 raise AssertionError(f"py3gpp and model coded bits differ for {job}")
         self._lines(vec).extend(vecio.job_lines(job, payload, b"", packed, [], vecio.encode_cpl(seg)))
 
+    def refused(self, vec, job, data, csi=b""):
+        """A job that completes unsupported: its input and record, and nothing written."""
+        job = copy.copy(job)
+        job.tag = self._tag(vec)
+        self._lines(vec).extend(vecio.job_lines(job, data, csi, b"", [],
+                                                vecio.unsupported_cpl(jobmodel.STATUS_UNSUPPORTED)))
+
     def write(self):
         self.outdir.mkdir(parents=True, exist_ok=True)
         for name, lines in sorted(self.files.items()):

@@ -8,6 +8,7 @@ SOFT_MAX = 127
 REPORT_ITER_MASK = 0x3F
 STATUS_OK = 0x00
 STATUS_TB_CRC_FAIL = 0x01
+STATUS_UNSUPPORTED = 0x11
 
 
 @dataclasses.dataclass
@@ -40,6 +41,22 @@ class Job:
     @property
     def bg(self):
         return 2 if self.bg2 else 1
+
+
+@dataclasses.dataclass(frozen=True)
+class Build:
+    encoder: bool = True
+    harq: bool = True
+    retry: bool = True
+
+    def unsupported(self, job):
+        """The job asks for a unit that the build leaves out, so it completes unsupported."""
+        return ((job.op == 2 and not self.encoder) or (bool(job.harq) and not self.harq)
+                or (bool(job.retry) and not self.retry))
+
+
+# the shipped default build and the two option builds of the top-level testbench
+BUILDS = {"full": Build(), "bare": Build(encoder=False, harq=False), "noretry": Build(retry=False)}
 
 
 @dataclasses.dataclass

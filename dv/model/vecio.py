@@ -51,6 +51,11 @@ def encode_cpl(seg):
             "harq_invalid": 0, "iter_max": 0, "iter_total": 0}
 
 
+def unsupported_cpl(status):
+    return {"status": status, "blocks": 0, "blocks_failed": 0, "tb_crc_ok": 0, "retry_used": 0,
+            "harq_invalid": 0, "iter_max": 0, "iter_total": 0}
+
+
 def block_lines(job, seg, block, offset, retry_offset):
     zc = seg.zc
     fields = {
