@@ -520,7 +520,7 @@ class uln_tb_env;
     data_mem.write_bytes(job.in_addr, job.in_data);
     job.in_region =
         data_mem.add_region({job.name(), " input"}, job.in_addr, job.in_bytes, 0, job.no_data);
-    if (job.value("op") == 2) job.out_bytes = job.vec.payload.size();
+    if (job.value("op") == 2) job.out_bytes = int'((job.value("g") + 7) / 8);
     else job.out_bytes = int'(job.vec.get("tbs") / 8);
     job.out_addr = alloc(job.out_bytes, job.out_align);
     job.out_region = data_mem.add_region({job.name(), " output"}, job.out_addr, job.out_bytes,

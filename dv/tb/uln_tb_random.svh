@@ -111,6 +111,11 @@ class uln_tb_random_board;
     return $sformatf("0x%02h", status);
   endfunction
 
+  // a decode job with HARQ set in a build with the combiner
+  function bit harq_job(uln_tb_random_item item);
+    return item.harq() && env.harq_en;
+  endfunction
+
   // 1 when the transmissions before this one on its process leave the process invalid, 0 when
   // they leave the buffer the model describes, 2 when one of them has no record yet
   function int chain_invalid(uln_tb_random_item item);
@@ -119,6 +124,12 @@ class uln_tb_random_board;
     int invalid = int'(hdr("ULN_ST_HARQ_INVALID"));
     for (uln_tb_random_item earlier = item.earlier; earlier != null; earlier = earlier.earlier) begin
       if (!earlier.landed) return 2;
+
+      // Whether a job that the build refuses holds its process is not specified, so a later job
+      // posted while it sat in its slot may be checked before its kill enters the process.
+      if (earlier.job.no_data && earlier.overlap && earlier.status == aborted &&
+          earlier.outcome == int'(hdr("ULN_ABORT_KILLED")))
+        return 2;
       if (earlier.status == aborted || earlier.status == bus_error || earlier.status == invalid)
         return 1;
       if (earlier.first()) return 0;
@@ -135,6 +146,8 @@ class uln_tb_random_board;
     int aborted = int'(hdr("ULN_ST_ABORTED"));
     int bus_error = int'(hdr("ULN_ST_BUS_ERROR"));
     int invalid = int'(hdr("ULN_ST_HARQ_INVALID"));
+    bit decodes = model != int'(hdr("ULN_ST_UNSUPPORTED"));
+    bit combining = harq_job(item) && !item.first();
     int pid = job.harq_process;
     int allowed[$];
     int chain = 0;
@@ -144,11 +157,11 @@ class uln_tb_random_board;
     item.status = status;
     item.error_hit = item.rule != null && item.rule.hits != 0;
     if (item.rule != null) item.rule.count = 0;
-    if (item.harq() && !item.first()) chain = chain_invalid(item);
+    if (combining) chain = chain_invalid(item);
 
+    // the invalid-process check comes before the unsupported check
     if (chain != 1) allowed.push_back(item.error_hit ? bus_error : model);
-    if (chain != 0 || (item.harq() && !item.first() && invalid_table.exists(pid)))
-      allowed.push_back(invalid);
+    if (chain != 0 || (combining && invalid_table.exists(pid))) allowed.push_back(invalid);
     if (item.abort_requested) allowed.push_back(aborted);
     item.allowed = "";
     foreach (allowed[i]) begin
@@ -160,14 +173,15 @@ class uln_tb_random_board;
                         status_name(status), item.allowed);
 
     // the environment checks the record against the status found here
-    job.exp_harq_invalid = item.harq() ? 1 : 0;
+    job.exp_harq_invalid = harq_job(item) && (status == aborted || status == bus_error ||
+                                              status == invalid);
     job.blocks_exact = 0;
     if (!known) begin
       env.fail($sformatf("%s: status %s, expected %s", job.name(), status_name(status), item.allowed
            ));
       job.expect_kind = EXPECT_STATUS;
       job.exp_status  = allowed[0];
-    end else if (status == model && !item.error_hit) begin
+    end else if (status == model && !item.error_hit && decodes) begin
       job.expect_kind = EXPECT_MODEL;
     end else begin
       job.expect_kind  = EXPECT_STATUS;
@@ -176,9 +190,10 @@ class uln_tb_random_board;
     end
 
     // invalid-process table in the order the records are issued
-    if (item.harq()) begin
+    if (harq_job(item)) begin
       if (status == aborted || status == bus_error) invalid_table[pid] = 1;
-      else if (item.first() && status == model && !item.error_hit) invalid_table.delete(pid);
+      else if (item.first() && status == model && decodes && !item.error_hit)
+        invalid_table.delete(pid);
     end
   endfunction
 endclass

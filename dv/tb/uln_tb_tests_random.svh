@@ -333,8 +333,12 @@
       else env.fail($sformatf("%s: abort outcome %0d", who, item.outcome));
     end
 
+    if (!env.retry_en)
+      env.check(env.field(job, "retry_used") == 0, $sformatf(
+                "%s: RETRY_USED set in a build without retry", who));
+
     // jobs that must not move data
-    no_data = job.status == int'(hdr("ULN_ST_HARQ_INVALID")) ||
+    no_data = job.no_data || job.status == int'(hdr("ULN_ST_HARQ_INVALID")) ||
         (item.abort_requested && item.outcome == int'(hdr("ULN_ABORT_PENDING")));
     if (job.status == int'(hdr("ULN_ST_HARQ_INVALID")))
       env.check(env.field(job, "blocks") == 0, $sformatf(
@@ -458,7 +462,38 @@
              extra.size(), env.cycle() - start);
   endtask
 
+  // The option builds run the stress set as the model writes it for them, where a job asking for a
+  // left-out unit carries the unsupported status. The testbench rule must agree with the model.
+  function bit random_usable(uln_tb_vec vec, ref int refused);
+    uln_tb_job job = new(vec);
+    int rule = env.build_status(job);
+    int unsupported = int'(hdr("ULN_ST_UNSUPPORTED"));
+    bit model_refuses = vec.expected["status"] == unsupported;
+    if (rule >= 0 && rule != unsupported) return 0;
+    if ((rule == unsupported) != model_refuses)
+      env.fail($sformatf("%s: the model expects status 0x%02h, the testbench rule gives %0d",
+                         vec.source, vec.expected["status"], rule));
+    if (rule == unsupported) refused++;
+    return 1;
+  endfunction
+
+  // units left out of the build move nothing at the ports
+  function void random_left_out();
+    int encoder_bursts = 0;
+    foreach (env.data_mem.bursts[i]) begin
+      uln_tb_burst_t burst = env.data_mem.bursts[i];
+      if (!env.encoder_en && (burst.write ? burst.id == 5 : burst.id == 3)) encoder_bursts++;
+    end
+    env.check(encoder_bursts == 0, $sformatf(
+              "%0d payload reads or coded writes in a build without the encoder", encoder_bursts));
+    env.check(env.harq_en || env.harq_mem.requests.size() == 0, $sformatf(
+              "%0d bursts presented on the HARQ master of a build without the combiner",
+              env.harq_mem.requests.size()));
+  endfunction
+
   task automatic test_random();
+    string stress = "stress.vec";
+    int refused = 0;
     uln_tb_vec list[$];
     uln_tb_vec spare[$];
     uln_tb_random_item streams[$];
@@ -477,8 +512,9 @@
     void'($value$plusargs("abort_pct=%d", abort_pct));
     void'($value$plusargs("error_pct=%d", error_pct));
     void'($value$plusargs("streams=%d", limit));
+    void'($value$plusargs("stress=%s", stress));
     random_trace = $test$plusargs("trace");
-    cases("stress.vec", list);
+    cases(stress, list);
     board = new(env);
     board.trace = random_trace;
     fork
@@ -493,12 +529,12 @@
       foreach (list[i]) begin
         uln_tb_vec vec = list[i];
         uln_tb_random_item item;
-        if (!env.model_decides(vec)) continue;
+        if (!random_usable(vec, refused)) continue;
         if (pass == 0 && vec.get("harq") == 0) spare.push_back(vec);
         item = random_item(vec);
         if (vec.get("harq") != 0 && vec.get("harq_first") == 0) begin
           if (last == null || last.job.vec.get("harq_pid") != vec.get("harq_pid"))
-            $fatal(1, "FAIL: stress.vec: %s follows no transmission on its process", vec.source);
+            $fatal(1, "FAIL: %s: %s follows no transmission on its process", stress, vec.source);
           last.later   = item;
           item.earlier = last;
           item.chain   = last.chain;
@@ -545,14 +581,17 @@
       end
     end
 
-    $display("random: %0d streams in %0d rounds, %0d aborts and %0d error responses planned",
-             streams.size(), count, planned_aborts, planned_errors);
+    $display("random: %0d streams in %0d rounds, %0d aborts and %0d error responses planned, %0d jobs refused by the build",
+             streams.size(), count, planned_aborts, planned_errors, refused);
     for (int r = 0; r < count; r++) if (rounds.exists(r)) random_round(r, rounds[r], spare);
 
     $display("random: statuses %p, abort outcomes %p, %0d error rules, %0d hit, %0d overlapping transmissions",
              board.status_count, random_aborts, random_errors, random_errors_hit,
              random_overlaps);
     env.check(board.status_count.exists(int'(hdr("ULN_ST_ABORTED"))) && board.status_count.exists(
-              int'(hdr("ULN_ST_BUS_ERROR"))) && board.status_count.exists(int'(hdr(
-              "ULN_ST_HARQ_INVALID"))), "the run did not reach aborted, bus error and HARQ invalid");
+              int'(hdr("ULN_ST_BUS_ERROR"))) && (!env.harq_en || board.status_count.exists(int'(hdr(
+              "ULN_ST_HARQ_INVALID")))), "the run did not reach aborted, bus error and HARQ invalid");
+    env.check(refused == 0 || board.status_count.exists(int'(hdr("ULN_ST_UNSUPPORTED"))),
+              "no job completed unsupported, although the build refuses some");
+    random_left_out();
   endtask
