@@ -252,8 +252,9 @@ plusargs. ``build/tb_full_lanes32`` and ``build/tb_full_lanes384`` are the
 shipped default build (``JOB_SLOTS`` 8, ``ENCODER_EN``, ``HARQ_EN`` and
 ``RETRY_EN`` set) at ``LANES`` 32 and 384. ``build/tb_bare_lanes32`` leaves
 the encoder and the HARQ combiner out and runs ``tb_harq_none``,
-``tb_encode_none`` and ``tb_spec_build_bare``. ``build/tb_noretry_lanes32``
-leaves the retry out, has ``JOB_SLOTS`` 3 and runs ``tb_spec_build_noretry``.
+``tb_encode_none``, ``tb_spec_build_bare`` and ``tb_random_bare``.
+``build/tb_noretry_lanes32`` leaves the retry out, has ``JOB_SLOTS`` 3 and runs
+``tb_spec_build_noretry`` and ``tb_random_noretry``.
 CAPABILITY must report ``TB_CORES`` decoder cores, 2 in
 every build. A test is run with ``make run-tb_<name>`` and passes only when
 the simulator exits with 0 and prints ``PASS``. Its log is
@@ -730,6 +731,16 @@ bare build or the build without retry.
      - The checks of ``tb_random_1`` on a short run with simulator seed 105: one pass of 24 streams in one round, with an abort drawn for about two jobs in five.
      -
      - order of two jobs on one process under random traffic
+   * - ``tb_random_bare``
+     - bare 32
+     - The traffic and checks of ``tb_random_1`` with simulator seed 41 on ``stress_bare.vec``, which holds the jobs of ``stress.vec`` as the model expects them from this build. Every HARQ transmission and every encode must complete unsupported, or aborted after a killed or pending abort, with HARQ_INVALID clear and no access to its buffers, while the plain decodes match the model. The build rule of the testbench must give each job the status the model wrote for it. The invalid-process table must stay empty, no payload read (ID 3), coded write (ID 5) or HARQ burst may be presented, and the run must reach unsupported, aborted and bus error.
+     -
+     - random traffic with the encoder and the combiner left out
+   * - ``tb_random_noretry``
+     - no retry 32
+     - The traffic and checks of ``tb_random_1`` with simulator seed 53 on ``stress_noretry.vec``. Every job with RETRY set must complete unsupported, or HARQ invalid when it is a combining job on a process in the invalid-process table, and is posted again with RETRY clear. The model decodes those without the retry, and 11 of them per copy hold a block that the shipped build retries, which must end after its first attempt. A refused HARQ job that is aborted enters its process. No record may have RETRY_USED set, and the run must reach unsupported, aborted, bus error and HARQ invalid.
+     -
+     - random traffic with the retry left out
    * - ``tb_encode_loop``
      - 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.

@@ -47,6 +47,7 @@ TB_LARGE_JOBS ?= $(if $(filter 1 2 3,$(NPROC)),1,$(if $(filter 4 5 6 7,$(NPROC))
 TB_SMALL := $(BUILD)/tb_full_lanes32/Vuln_tb_top
 TB_LARGE := $(BUILD)/tb_full_lanes384/Vuln_tb_top
 TB_BARE_SMALL := $(BUILD)/tb_bare_lanes32/Vuln_tb_top
+TB_NORETRY_SMALL := $(BUILD)/tb_noretry_lanes32/Vuln_tb_top
 
 # $(1) lanes, $(2) compile jobs, $(3) compile units
 define tb_build

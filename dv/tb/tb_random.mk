@@ -1,10 +1,14 @@
-TB_RANDOM_CASES := $(TB_CASES)/stress.vec
+TB_RANDOM_CASES := $(addprefix $(TB_CASES)/,stress.vec stress_bare.vec stress_noretry.vec)
 
 .PHONY: random-cases
 random-cases: $(TB_RANDOM_CASES)
 
-$(TB_RANDOM_CASES): $(MODEL_SRC) $(MODEL_SCHEDULE)
+$(TB_CASES)/stress.vec: $(MODEL_SRC) $(MODEL_SCHEDULE)
 	$(PYTHON) -m dv.model.stress_cases --out $(TB_CASES)
+
+# the same jobs as the model expects them from a build that leaves units out
+$(TB_CASES)/stress_%.vec: $(MODEL_SRC) $(MODEL_SCHEDULE)
+	$(PYTHON) -m dv.model.stress_cases --build $* --out $(TB_CASES)
 
 # mixed random traffic on three seeds, each drawing its own fates, rings and port timing, and one
 # short run that takes a process out of slot order
@@ -23,3 +27,22 @@ TB_SEED_tb_random_2 := 23
 TB_SEED_tb_random_3 := 37
 TB_SEED_tb_random_order := 105
 TB_RANDOM_ARGS_order := +copies=1 +rounds=1 +streams=24 +abort_pct=40
+
+# the same traffic on the build without the encoder and the combiner, and on the build without the
+# retry, each against the stress set the model writes for that build
+TB_RANDOM_BUILD_TESTS := tb_random_bare tb_random_noretry
+
+TESTS += $(TB_RANDOM_BUILD_TESTS)
+COV_BARE_TESTS += $(TB_RANDOM_BUILD_TESTS)
+
+.PHONY: $(addprefix run-,$(TB_RANDOM_BUILD_TESTS))
+
+run-tb_random_bare: $(TB_BARE_SMALL) random-cases
+	$(call tb_run,tb_random_bare,$(TB_BARE_SMALL),+test=random +stress=stress_bare.vec +cycles=6000000)
+
+run-tb_random_noretry: $(TB_NORETRY_SMALL) random-cases
+	$(call tb_run,tb_random_noretry,$(TB_NORETRY_SMALL),+test=random +stress=stress_noretry.vec \
+		+cycles=6000000)
+
+TB_SEED_tb_random_bare := 41
+TB_SEED_tb_random_noretry := 53

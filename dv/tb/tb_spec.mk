@@ -14,8 +14,6 @@ $(addprefix run-tb_,$(TB_SPEC_TESTS)): run-tb_%: $(TB_SMALL) model-cases harq-ca
 	$(call tb_run,tb_$*,$(TB_SMALL),+test=$*)
 
 # the build rules run on the bare build and on one without the retry and with three job slots
-TB_NORETRY_SMALL := $(BUILD)/tb_noretry_lanes32/Vuln_tb_top
-
 $(TB_NORETRY_SMALL): TB_PARAMS := -GJOB_SLOTS=3 -GENCODER_EN=1 -GHARQ_EN=1 -GRETRY_EN=0
 $(TB_NORETRY_SMALL): $(TB_DEPS)
 	$(call tb_build,32,$(TB_SMALL_JOBS),$(TB_SMALL_UNITS))
