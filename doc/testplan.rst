@@ -258,8 +258,9 @@ plusargs. ``build/tb_full_lanes32`` and ``build/tb_full_lanes384`` are the
 shipped default build (``JOB_SLOTS`` 8, ``ENCODER_EN``, ``HARQ_EN`` and
 ``RETRY_EN`` set) at ``LANES`` 32 and 384. ``build/tb_bare_lanes32`` leaves
 the encoder and the HARQ combiner out and runs ``tb_harq_none``,
-``tb_encode_none`` and ``tb_spec_build_bare``. ``build/tb_noretry_lanes32``
-leaves the retry out, has ``JOB_SLOTS`` 3 and runs ``tb_spec_build_noretry``.
+``tb_encode_none``, ``tb_spec_build_bare`` and ``tb_random_bare``.
+``build/tb_noretry_lanes32`` leaves the retry out, has ``JOB_SLOTS`` 3 and runs
+``tb_spec_build_noretry`` and ``tb_random_noretry``.
 CAPABILITY must report ``TB_CORES`` decoder cores, 2 in
 every build. A test is run with ``make run-tb_<name>`` and passes only when
 the simulator exits with 0 and prints ``PASS``. Its log is
@@ -744,6 +745,16 @@ bare build or the build without retry.
      - The traffic and checks of ``tb_random_1`` with simulator seeds 53 and 71, cut by 14 resets placed over the first three of the four rounds (a reset whose port state did not come in its round waits for it in a later one). Two each come while bursts are open on both masters, in the middle of a HARQ write burst, while a descriptor read is open, while a completion record write waits for its response, during an AXI-Lite write, during an AXI-Lite read (both with jobs open) and at a random cycle, each after a random delay of 1,000 to 31,000 cycles. Four resets last one cycle and the others 2 to 32. In the first cycle with ``rst_n`` high a read of a register with a known reset value, a write of a random value to a read-write register, both, or both on the same register are presented, and the read must return the reset value, or the written value when both name one register. The written register must read back the value within its fields, and after it is restored every register must hold its reset value. The memory model drops the open bursts without a response and keeps the memory, including the beats of a write burst it had taken. Jobs whose record was read before the reset are judged up to it. No burst may reach the buffers of a job cut short, and none may be presented before CONTROL.ENABLE is set again on rings and a completion ring at new addresses. A job cut short is posted again without abort or error, from the first transmission of its process when it is a HARQ job, and must match the model with its soft buffer. A transmission not yet posted goes on after the reset when every transmission before it since the last first transmission completed with the model's status, and otherwise its process starts again from the first transmission. The bound checkers hold the reset rules at the ports, and every planned reset must have come.
      - 
      - R3 under random traffic, reset in mid-traffic and an access in the first cycle after it
+   * - ``tb_random_bare``
+     - bare 32
+     - The traffic and checks of ``tb_random_1`` with simulator seed 41 on ``stress_bare.vec``, which holds the jobs of ``stress.vec`` as the model expects them from this build. Every HARQ transmission and every encode must complete unsupported, or aborted after a killed or pending abort, with HARQ_INVALID clear and no access to its buffers, while the plain decodes match the model. The build rule of the testbench must give each job the status the model wrote for it. The invalid-process table must stay empty, no payload read (ID 3), coded write (ID 5) or HARQ burst may be presented, and the run must reach unsupported, aborted and bus error.
+     -
+     - random traffic with the encoder and the combiner left out
+   * - ``tb_random_noretry``
+     - no retry 32
+     - The traffic and checks of ``tb_random_1`` with simulator seed 53 on ``stress_noretry.vec``. Every job with RETRY set must complete unsupported, or HARQ invalid when it is a combining job on a process in the invalid-process table, and is posted again with RETRY clear. The model decodes those without the retry, and 11 of them per copy hold a block that the shipped build retries, which must end after its first attempt. A refused HARQ job that is aborted enters its process. No record may have RETRY_USED set, and the run must reach unsupported, aborted, bus error and HARQ invalid.
+     -
+     - random traffic with the retry left out
    * - ``tb_encode_loop``
      - 32
      - Each job of ``encode_loop.vec`` is encoded, its coded bits are read back from memory as +127 for 0 and -127 for 1 and decoded, and the decode must return the payload with every block CRC and the TB CRC passing.
