@@ -1016,7 +1016,7 @@ a generator.
      - The model's functions against a restatement of the numerics chapter written from the text alone (``dv/spec/numerics.py``), on fixed seeds in about 30 s of processor time. The front end takes every input byte at every SCALE value, and every input byte against every CSI byte at 256 scales and on 2^21 random triples. The check-node update takes every APP and old message of one edge against five partners and triples of Q near 0 and 31 at every offset, and random layers of degree 3 to 19, each also against a min-sum without compressed storage. Segmentation, Ncb, k0 and E_r are compared for every A up to 24,000 and random sizes, and 304 blocks go through rate recovery, HARQ combining and active layers, with heavy repetition. Every stored soft value meets every single-LLR value in the combine. The decoder runs alone at every lifting size up to 16 on both base graphs, and 90 small jobs and two two-block jobs run end to end with early termination, retry, register and descriptor offsets, CSI, limited buffers and HARQ pairs. The worked examples of the numerics chapter are checked against the restatement.
    * - ``model_spec_harq_ncb``
      - bit-true model against the numerics chapter
-     - A first transmission with the full buffer (BG1, A = 600, Ncb = 1,848) followed on the same process by a combining job with a limited buffer (TBS_LBRM = 1,200, Ncb = 1,800). The combination must read the soft bytes the first job wrote at the offsets of the interface chapter. Known failing (see the README).
+     - A first transmission with the full buffer (BG1, A = 600, Ncb = 1,848) followed on the same process by a combining job with a limited buffer (TBS_LBRM = 1,200, Ncb = 1,800). The combination must read the soft bytes the first job wrote at the offsets of the interface chapter.
    * - ``code_rom_check``
      - code table
      - A fresh run of the generator must give the committed ``uln_code_rom_pkg`` and schedule.

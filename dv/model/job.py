@@ -119,20 +119,39 @@ def unpack_bits(data, count):
     return np.unpackbits(np.frombuffer(bytes(data), dtype=np.uint8))[:count]
 
 
+def soft_stride(ncb):
+    """Bytes from one block's soft buffer to the next, S."""
+    return -(-ncb // 64) * 64
+
+
 class HarqStore:
-    """Soft buffer per process and block, circular-buffer positions 0..Ncb-1."""
+    """Soft-buffer bytes of every process from its base, block r at r S for the job's own Ncb.
+
+    A byte that no job has written reads as 0, so a test that lets a combining job read one must
+    clear the process's buffer in memory first.
+    """
 
     def __init__(self):
-        self.buffers = {}
+        self.memory = {}
 
     def read(self, pid, r, ncb):
-        stored = self.buffers.get((pid, r))
-        if stored is None or len(stored) != ncb:
-            return np.zeros(ncb, dtype=np.int32)
-        return stored.copy()
+        start = r * soft_stride(ncb)
+        raw = bytes(self.memory.get(pid, b"")[start:start + ncb]).ljust(ncb, b"\0")
+        return np.frombuffer(raw, dtype=np.int8).astype(np.int32)
 
     def write(self, pid, r, values):
-        self.buffers[(pid, r)] = np.asarray(values, dtype=np.int32).copy()
+        values = np.asarray(values)
+        if values.size and (values.min() < -128 or values.max() > 127):
+            raise ValueError(f"soft value outside a byte for process {pid} block {r}")
+        start = r * soft_stride(values.size)
+        memory = self.memory.setdefault(pid, bytearray())
+        if len(memory) < start + values.size:
+            memory.extend(bytes(start + values.size - len(memory)))
+        memory[start:start + values.size] = values.astype(np.int8).tobytes()
+
+    def image(self, pid):
+        """Bytes of the process from its base to the last byte any job wrote."""
+        return bytes(self.memory.get(pid, b""))
 
 
 def channel_view(bank, seg):

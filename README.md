@@ -145,4 +145,3 @@ run of the CI targets. No release is named. Release 1.0 needs `make synth` and
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
 - The input path loses 13 to 15 percent of its rate at Zc 384 to column splits and moves only 2 LLRs per cycle at Zc 2.
-- `model_spec_harq_ncb` fails: when a combining job has a different Ncb from the transmission before it on its process (a limited buffer switched on, for example), the model combines with zeros instead of the soft bytes stored at the block's offset, because its soft-buffer store drops a block whose length has changed. The RTL has not been run on this case.
