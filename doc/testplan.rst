@@ -98,7 +98,7 @@ Checks on every test
    * - HARQ master
      - no burst on the HARQ master when ``HARQ_EN`` is 0
    * - HARQ soft buffer
-     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process or waits for it, judged as described below (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's
+     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process or waits for it, judged as described below (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's, as does every byte of its process's HARQ_STRIDE when the vector has ``exp_harq_image`` lines
    * - register responses
      - every AXI4-Lite response is OKAY
    * - watchdog
@@ -271,7 +271,7 @@ Vectors come from the bit-true model. The case set
 (``dv/tests/cases/lanes32.vec``, ``large.vec``, ``encode.vec``) is made by
 ``make model-cases``, the bulk set (``random_lanes32.vec``, ``multiblock.vec``,
 ``throughput.vec`` and others) by ``make vectors``, the HARQ set
-(``harq.vec``, ``harq_large.vec``) by ``make harq-cases`` and the encode set
+(``harq.vec``, ``harq_large.vec``, ``harq_ncb.vec``, ``harq_ncb_large.vec``) by ``make harq-cases`` and the encode set
 (``encode_cases.vec``, ``encode_large.vec``, ``encode_loop.vec``) by ``make
 encode-cases``, and the cover set (``cover.vec``) by ``make cover-cases``,
 which runs ``python3 -m dv.coverage.cover_cases`` on the same model. The throughput and input-path set (``throughput_harq.vec``,
@@ -282,8 +282,12 @@ HARQ set carries ``exp_harq`` lines, the model's soft buffer after the job
 (Ncb bytes per block, blocks in order). The HARQ tests find their cases by
 process number: 1 (one RV twice), 2 (RV 0 then RV 2), 3 and 4 (first
 transmission with RV 2 and RV 3), 5 (saturated), 6 (limited buffer), 7
-(maximum filler), 8 (Zc 2), 10 and 11 (ownership), 40 (three blocks). In
-pairs 1, 2 and 7 the first transmission fails and the combination passes.
+(maximum filler), 8 (Zc 2), 10 and 11 (ownership), 40 (three blocks), 12, 13,
+42 and 43 (Ncb changed from job to job). In pairs 1, 2 and 7 the first
+transmission fails and the combination passes. The jobs of ``harq_ncb.vec``
+and ``harq_ncb_large.vec`` also carry ``exp_harq_image`` lines, the bytes of
+the process from its base to the last byte any job of the file has written.
+The model reads a byte that no job has written as 0.
 
 Builds and jobs of make test and make coverage
 ----------------------------------------------
@@ -675,6 +679,16 @@ bare build or the build without retry.
      - Process 40 (three blocks, RV 0 then RV 2) and its first transmission again on process 41, random ready and latency on both masters.
      - ``c_later_block``
      - block offsets r S
+   * - ``tb_harq_ncb``
+     - 32
+     - Two chains of ``harq_ncb.vec`` (BG1, A = 600, Zc 28, one block), each one payload on one process with random ready and latency on both masters. Process 12 takes the full buffer (Ncb 1,848), then TBS_LBRM 800 (Ncb 1,200), the full buffer again, which reads the first job's bytes past 1,200, and TBS_LBRM 1,000 (Ncb 1,500). Process 13 starts with TBS_LBRM 500 (Ncb 750), so the full-buffer job after it reads bytes no job wrote, and goes on with TBS_LBRM 1,200 (Ncb 1,800, S unchanged) and 800. The process is cleared to 0 before its chain, each job is posted when the one before it has completed, and after each job its record, payload, reports and every byte of its process's HARQ_STRIDE must equal the model's.
+     -
+     - soft-buffer layout when Ncb and S change on a process
+   * - ``tb_harq_ncb_multiblock``
+     - 384
+     - The checks of ``tb_harq_ncb`` on ``harq_ncb_large.vec`` (BG2, A = 4,000, Zc 208, two blocks), so block 1 moves with S. Process 42 takes the full buffer (Ncb 10,400, S 10,432), TBS_LBRM 8,000 (Ncb 6,000, S 6,016, block 1 over the old block 0), the full buffer and TBS_LBRM 11,000 (Ncb 8,250). Process 43 takes TBS_LBRM 8,000, the full buffer and TBS_LBRM 11,000.
+     -
+     - block offsets r S when Ncb and S change on a process
    * - ``tb_harq_pending_abort``
      - 32
      - A first transmission on process 22 is posted while QUIESCE is set and aborted (pending, ring SEQ unchanged). After the resume it completes aborted with HARQ_INVALID set and moves no data, and the table holds 22. A combining job on 22 completes HARQ invalid with BLOCKS 0, a first transmission clears the entry, and the pair then matches the model.

@@ -8,6 +8,8 @@ import numpy as np
 
 from . import channel, code, job as jobmodel, params, ratematch, reference, vecio
 
+# HARQ_STRIDE of the HARQ tests
+HARQ_STRIDE = 0x1A9C0
 BASE_SEED = {"cases": 1, "bulk": 1000, "harq": 2000, "encode": 3000, "tput": 4000}
 
 
@@ -421,14 +423,34 @@ def harq_stored(store, job, seg):
     return b"".join(store.read(job.harq_pid, r, seg.ncb).astype(np.int8).tobytes() for r in range(seg.c))
 
 
-def harq_decode(vs, vec, job, llr, store):
+def harq_decode(vs, vec, job, llr, store, image=False):
     job = copy.copy(job)
     job.op = 1
     job.tag = vs._tag(vec)
     result = jobmodel.decode_job(job, llr, b"", vs.regs, store)
     vs._lines(vec).extend(vecio.job_lines(job, llr, b"", result.payload, result.reports,
-                                          vecio.decode_cpl(result), harq=harq_stored(store, job, result.seg)))
+                                          vecio.decode_cpl(result), harq=harq_stored(store, job, result.seg),
+                                          harq_image=store.image(job.harq_pid) if image else None))
     return result
+
+
+def harq_ncb_chain(vs, vec, base, steps, snr, salt, store):
+    """Transmissions of one payload on one process, each step (first, rv, qm, g, tbs_lbrm or 0)."""
+    payload = vs.payload(base, vs.rng(salt))
+    sizes = []
+    for number, (first, rv, qm, g, tbs_lbrm) in enumerate(steps):
+        job = dataclasses.replace(base, harq_first=first, rv=rv, qm=qm, g=g, lbrm=int(tbs_lbrm != 0),
+                                  tbs_lbrm=tbs_lbrm)
+        seg = params.segment(job.tbs, job.bg, job.lbrm, job.tbs_lbrm)
+        if params.descriptor_error(seg, job.g, job.qm, job.layers, True, HARQ_STRIDE) is not None:
+            raise AssertionError(f"{job} is refused by descriptor validation")
+        llr, _ = channel_llrs(vs, job, snr, salt + 1 + number, payload)
+        harq_decode(vs, vec, job, llr, store, image=True)
+        sizes.append((seg.ncb, jobmodel.soft_stride(seg.ncb), seg.c))
+    stride_pairs = [(a[1], b[1]) for a, b in zip(sizes, sizes[1:])]
+    if len({ncb for ncb, _, _ in sizes}) < 3 or not any(b < a for a, b in stride_pairs) \
+            or not any(b > a for a, b in stride_pairs):
+        raise AssertionError(f"process {base.harq_pid} needs three Ncb and S both falling and rising: {sizes}")
 
 
 def channel_llrs(vs, job, snr, salt, payload=None):
@@ -511,6 +533,23 @@ def build_harq(vs):
     harq_decode(vs, large, multi, llr, store)
     again = dataclasses.replace(multi, harq_first=0, rv=2)
     harq_decode(vs, large, again, channel_llrs(vs, again, 2.0, 1041, payload)[0], store)
+
+    # combining jobs whose Ncb and S differ from those of the job before them on the process, the
+    # whole soft buffer of the process expected after each job; pids 12 and 13 at Zc 28 (N 1,848),
+    # pids 42 and 43 with two blocks at Zc 208 (N 10,400)
+    ncb_small, ncb_large = "harq_ncb.vec", "harq_ncb_large.vec"
+    base = J(tbs=600, harq=1, harq_pid=12, report=1, queue=1)
+    harq_ncb_chain(vs, ncb_small, base, [(1, 0, 2, 2000, 0), (0, 2, 4, 800, 800), (0, 3, 2, 900, 0),
+                                         (0, 1, 2, 700, 1000)], 0.0, 1100, store)
+    base = J(tbs=600, harq=1, harq_pid=13, report=1, queue=2)
+    harq_ncb_chain(vs, ncb_small, base, [(1, 0, 2, 700, 500), (0, 0, 4, 1200, 0), (0, 2, 2, 1000, 1200),
+                                         (0, 3, 2, 600, 800)], 0.5, 1200, store)
+    base = J(tbs=4000, bg2=1, harq=1, harq_pid=42, report=1, queue=3)
+    harq_ncb_chain(vs, ncb_large, base, [(1, 0, 4, 12000, 0), (0, 2, 4, 8000, 8000), (0, 1, 2, 10000, 0),
+                                         (0, 3, 4, 6000, 11000)], 0.0, 1300, store)
+    base = J(tbs=4000, bg2=1, harq=1, harq_pid=43, report=1, queue=4)
+    harq_ncb_chain(vs, ncb_large, base, [(1, 0, 4, 8000, 8000), (0, 1, 4, 12000, 0), (0, 2, 2, 6000, 11000)],
+                   0.5, 1400, store)
 
 
 def build_encode(vs):

@@ -23,7 +23,7 @@ def defaults_line(regs):
             f"offset_bg2={regs.offset_bg2} retry_offset_bg2={regs.retry_offset_bg2}")
 
 
-def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl, harq=None):
+def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl, harq=None, harq_image=None):
     lines = ["job " + " ".join(f"{name}={int(getattr(job, name))}" for name in JOB_FIELDS)]
     lines += hex_lines("llr", in_bytes)
     if job.csi:
@@ -35,6 +35,9 @@ def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl, harq=None):
     # soft buffer after the job, Ncb bytes per block in block order
     if harq is not None:
         lines += hex_lines("exp_harq", harq)
+    # the process's soft-buffer bytes from its base, every byte that any job has written
+    if harq_image is not None:
+        lines += hex_lines("exp_harq_image", harq_image)
     lines.append("exp_cpl " + " ".join(f"{k}={int(v)}" for k, v in cpl.items()))
     lines.append("end")
     return lines

@@ -1,4 +1,4 @@
-TB_HARQ_CASES := $(addprefix $(TB_CASES)/,harq.vec harq_large.vec)
+TB_HARQ_CASES := $(addprefix $(TB_CASES)/,harq.vec harq_large.vec harq_ncb.vec harq_ncb_large.vec)
 
 .PHONY: harq-cases
 
@@ -8,8 +8,8 @@ $(TB_HARQ_CASES) &: $(MODEL_SRC) $(MODEL_SCHEDULE)
 	$(PYTHON) -m dv.model.gen --set harq --out $(TB_CASES)
 
 TB_HARQ_TESTS := harq_combine harq_rv_mid harq_corners harq_lock harq_abort harq_kill_window \
-	harq_inv_full harq_bus_error harq_reset
-TB_HARQ_LARGE_TESTS := harq_multiblock
+	harq_inv_full harq_bus_error harq_reset harq_ncb
+TB_HARQ_LARGE_TESTS := harq_multiblock harq_ncb_multiblock
 
 TESTS += $(addprefix tb_,$(TB_HARQ_TESTS) $(TB_HARQ_LARGE_TESTS)) tb_harq_none
 

@@ -345,7 +345,7 @@ long long uln_tb_segment(long long tbs, int bg2, const char *what) {
 }
 
 /* vector files from the bit-true model */
-enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_HARQ, VEC_KINDS };
+enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_HARQ, VEC_HARQ_IMAGE, VEC_KINDS };
 
 static const char *const job_keys[] = {
     "queue",  "op",        "bg2",        "rv",       "qm",
@@ -559,6 +559,8 @@ int uln_tb_vec_load(const char *path) {
       if (parse_words(cur, rest, where)) goto fail;
     } else if (!strcmp(word, "exp_harq")) {
       if (parse_hex_bytes(cur, VEC_HARQ, rest, where)) goto fail;
+    } else if (!strcmp(word, "exp_harq_image")) {
+      if (parse_hex_bytes(cur, VEC_HARQ_IMAGE, rest, where)) goto fail;
     } else if (!strcmp(word, "exp_cpl")) {
       if (parse_pairs(rest, cpl_keys, CPL_KEYS, cur->cpl, where)) goto fail;
       cur->have_cpl = 1;
@@ -621,7 +623,8 @@ long long uln_tb_vec_field(int job, const char *name) {
   return -1;
 }
 
-/* length in bytes; kind 0 llr, 1 csi, 2 expected payload, 3 expected reports, 4 expected soft buffer */
+/* length in bytes; kind 0 llr, 1 csi, 2 expected payload, 3 expected reports, 4 expected soft buffer,
+   5 expected soft buffer of the whole process */
 int uln_tb_vec_len(int job, int kind) {
   if (job < 0 || job >= job_count || kind < 0 || kind >= VEC_KINDS) return -1;
   return jobs[job].len[kind];

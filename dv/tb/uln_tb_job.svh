@@ -54,6 +54,7 @@ class uln_tb_vec;
   byte unsigned payload[];
   byte unsigned report[];
   byte unsigned harq[];
+  byte unsigned harq_image[];
 
   // segmentation
   int c;
@@ -74,6 +75,7 @@ class uln_tb_vec;
     copy_bytes(2, payload);
     copy_bytes(3, report);
     copy_bytes(4, harq);
+    copy_bytes(5, harq_image);
     c = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "c"));
     zc = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "zc"));
     k_prime = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "k_prime"));

@@ -11,6 +11,8 @@
       "harq_bus_error": test_harq_bus_error();
       "harq_reset": test_harq_reset();
       "harq_multiblock": test_harq_multiblock();
+      "harq_ncb": test_harq_ncb("harq_ncb.vec", '{12, 13}, 1);
+      "harq_ncb_multiblock": test_harq_ncb("harq_ncb_large.vec", '{42, 43}, 2);
       "harq_none": test_harq_none();
       default: found = 1'b0;
     endcase
@@ -627,6 +629,85 @@
     env.post(make_job(pair[1], 2, "three blocks, combined"));
     env.post(harq_job(pair[0], 3, 41, "three blocks, first, process 41"));
     env.drain(2_000_000, "multi-block HARQ");
+  endtask
+
+  // The model reads a byte that no job has written as 0, and the memory model reads its fill
+  // pattern there, so a test that compares the whole process clears it first.
+  function void harq_clear(int pid);
+    longint unsigned base = env.harq_base + longint'(pid) * env.harq_stride;
+    for (longint unsigned i = 0; i < env.harq_stride; i++) env.harq_mem.write_byte(base + i, 8'h00);
+  endfunction
+
+  // every byte of the job's process, between and past its blocks too
+  function void harq_check_image(uln_tb_job job);
+    int stride = job.vec.soft_stride();
+    int mismatches = 0;
+    env.check(job.vec.harq_image.size() != 0 && job.vec.harq_image.size() <= env.harq_stride,
+              $sformatf("%s: vector holds %0d soft bytes for a HARQ_STRIDE of %0d", job.name(),
+                        job.vec.harq_image.size(), env.harq_stride));
+    for (longint unsigned i = 0; i < env.harq_stride; i++) begin
+      byte unsigned want = i < job.vec.harq_image.size() ? job.vec.harq_image[i] : 8'h00;
+      byte unsigned got = env.harq_mem.read_byte(job.harq_addr + i);
+      if (got != want) begin
+        if (mismatches < 4) begin
+          env.fail($sformatf(
+                   "%s: process byte %0d (S %0d, block %0d position %0d) is %0d, model %0d",
+                   job.name(),
+                   i,
+                   stride,
+                   i / stride,
+                   i % stride,
+                   $signed(
+                       got
+                   ),
+                   $signed(
+                       want
+                   )
+                   ));
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches > 4)
+      env.fail($sformatf("%s: %0d bytes of the process differ", job.name(), mismatches));
+  endfunction
+
+  // Each chain sends one payload on one process with Ncb and S changed from job to job, both
+  // down and up. A job is posted only when the one before it has completed, so the whole process
+  // can be compared with the model after each.
+  task automatic test_harq_ncb(string file, int pids[$], int blocks);
+    uln_tb_vec chain[$];
+    harq_vectors(file, pids[0], chain);
+    env.data_mem.set_stress(80, 16);
+    env.harq_mem.set_stress(60, 40);
+    harq_start(chain[0]);
+    foreach (pids[i]) begin
+      bit smaller;
+      bit larger;
+      smaller = 0;
+      larger  = 0;
+      harq_vectors(file, pids[i], chain);
+      harq_clear(pids[i]);
+      foreach (chain[k]) begin
+        uln_tb_job job = make_job(chain[k], i, $sformatf(
+                                  "process %0d transmission %0d, Ncb %0d", pids[i], k + 1,
+                                  chain[k].n_cb()));
+        env.check(chain[k].c == blocks && (chain[k].get("harq_first") != 0) == (k == 0),
+                  $sformatf("%s: %0d blocks and HARQ_FIRST %0d, expected %0d blocks", job.name(),
+                            chain[k].c, chain[k].get("harq_first"), blocks));
+        if (k > 0) begin
+          smaller |= chain[k].soft_stride() < chain[k-1].soft_stride();
+          larger  |= chain[k].soft_stride() > chain[k-1].soft_stride();
+        end
+        env.post(job);
+        env.drain(1_000_000, job.name());
+        harq_check_image(job);
+      end
+      env.check(chain.size() >= 3 && smaller && larger, $sformatf(
+                "%s process %0d: %0d jobs, S never falls or never rises", file, pids[i],
+                chain.size()));
+    end
+    harq_table('{}, "after the Ncb changes");
   endtask
 
   // without the combiner a HARQ job completes unsupported and only its record is written
