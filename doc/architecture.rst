@@ -586,20 +586,26 @@ group sees the other's new values at the edge that made them. A tree with
 registers at different depths would have to be checked again.
 
 ``make pnr`` gives the current core RTL at 13 lanes as 49,138 cells from
-synthesis and 59,553 standard cells and 19 macros after the repairs up to
-global routing, with 3,671 hold buffers added at the clock tree and 795 at
-global routing. After global routing every net has a route without
-overflow, the worst setup slack is +638.3 ps and the worst hold slack
-+8.3 ps, with no negative total (the flow's ``5_1_grt.json``). Detailed
-routing has not been run to its end. Its first two iterations on four
-threads took 38 min 30 s and 46 min 43 s, left 17,395 and 3,801
-violations, and peaked at 19.4 GB, close to the 20 GB cap. No routed
-netlist exists yet. The netlist of ``5_1_grt.odb``, written with the final
-stage's ``write_verilog`` options, passes ``make pnr-gate`` with
-``PNR_RESULTS`` pointed at it: control outputs known for 40 cycles after
-one cycle of reset and 9 of 9 blocks as the model, in 5 s of build at
-0.54 GB and 7 min 38 s of simulation at 0.2 GB. Time and peak resident
-memory of each stage:
+synthesis and 59,553 standard cells and 19 macros after the repairs, with
+3,671 hold buffers added at the clock tree and 795 at global routing.
+Detailed routing on four threads ends after its fourth iteration with no
+violation left (17,395, 3,801 and 2,739 after the first three), and every
+one of the 57,415 signal nets is routed. Setup is met at both corners, with
+a worst slack of +560.8 ps at WC and +753.1 ps at BC. Hold is met at WC
+(+38.4 ps) and at BC on every register and macro path, but fails at BC on
+246 output ports, worst -40.2 ps and -6,131.7 ps in total, so ``make pnr``
+fails. The ports are ``fill_rd_data`` and ``comb_rd_data`` (104 each),
+``res_rd_data`` (13), ``res_status`` (10), ``res_block`` (8), ``res_slot``
+(3) and the four handshake outputs. Their capture clock ``soc_capture`` has
+the WC latency of 470 ps at both corners (see ``syn/constraint.sdc``),
+while the block's own tree reaches the launching registers about 194 ps
+after the clock edge at BC. The hold repair after global routing leaves
+those ports at +3 to +8 ps on estimated wires, and the extracted routed
+wires take about 45 ps more off. The path from a result register through
+four hold buffers and the port buffer to ``res_status[1]`` is the worst.
+Time and peak resident memory of each stage (the flow's
+``logs/.../*.json``; detailed routing and the stages after it ran again from
+the kept global-routing database):
 
 .. list-table::
    :header-rows: 1
@@ -608,23 +614,26 @@ memory of each stage:
      - Time
      - Peak memory
    * - synthesis (``1_*``)
-     - 2 min 43 s
-     - 0.2 GB
+     - 3 min 0 s
+     - 0.4 GB
    * - floorplan, macro placement, taps and power grid (``2_*``)
-     - 2 min 22 s
-     - 0.6 GB
+     - 2 min 19 s
+     - 0.5 GB
    * - global placement, resizing and detailed placement (``3_*``)
-     - 12 min 13 s
+     - 12 min 10 s
      - 0.9 GB
    * - clock tree and its repairs (``4_1_cts``)
      - 4 min 16 s
      - 0.9 GB
    * - global routing and its repairs (``5_1_grt``)
      - 20 min 22 s
-     - 1.8 GB
-   * - detailed routing (``5_2_route``) on four threads, up to 40 percent of its third iteration
-     - 1 h 53 min
-     - 19.4 GB
+     - 1.7 GB
+   * - detailed routing (``5_2_route``) on four threads, pin access and four iterations
+     - 2 h 28 min 47 s
+     - 19.6 GB
+   * - fill, GDS merge and final report with extraction (``5_3``, ``6_*``)
+     - 9 min 59 s
+     - 2.1 GB
 
 .. list-table::
    :header-rows: 1
@@ -655,29 +664,28 @@ builds the macros a clock tree of their own, which reaches them later than
 the register tree, and the register-file macro models have a hold time of
 50 ps on every input against a clock-to-output of about 54 ps.
 
-Without the 10 ps hold margin, the 13-lane core held 3,940 hold buffers after
-global routing (``make pnr``, counted by instance name in
-``5_1_grt.odb``):
+With the 10 ps hold margin the 13-lane core holds 4,466 hold buffers after
+global routing, and detailed routing adds none (``make pnr``, counted by
+the scope of each buffer's instance name in the final database, section
+``hold buffers per unit`` of ``uln_pnr.rpt``):
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Scope
      - Hold buffers
-   * - channel memory (fill and combine inputs)
-     - 1,747
+   * - channel memory, its bank RAM macro pins included
+     - 2,007
    * - check-message RAM macro pins
-     - 1,145
+     - 1,249
    * - APP RAM macro pins
-     - 480
-   * - ports of ``uln_core_top``
-     - 245
-   * - drain
-     - 208
+     - 578
+   * - ports of ``uln_core_top``, nearly all on the paths to output ports
+     - 440
    * - Q RAM macro pins
-     - 88
-   * - issue, sign RAM and info RAM
-     - 27
+     - 156
+   * - sign RAM, issue and info RAM
+     - 36
 
 The inputs still need buffers at WC, where the block's tree reaches the
 input registers about 420 to 590 ps after the clock edge but the SoC registers are

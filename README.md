@@ -110,7 +110,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Sign-off check | Result | Pass criterion | Make target |
 |---|---|---|---|
 | Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner, older core RTL | 2,871,892 cells, 559,149 um2, 841 macros, worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), TNS 0, per unit in `doc/architecture.rst` | no negative slack | `make synth` |
-| Layout of one core at 13 lanes after global routing, WC and BC | 59,553 standard cells (49,138 from synthesis) and 19 macros, every net routed globally without overflow, worst setup slack +638.3 ps, worst hold slack +8.3 ps, no negative total. Detailed routing has not been run to its end (see known issues), so the pass criteria are not checked | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (the flow's `5_1_grt.json`) |
+| Layout of one core at 13 lanes, WC and BC | fails on hold at BC. 59,553 standard cells (49,138 from synthesis) and 19 macros, every one of 57,415 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +560.8 ps (WC) and +753.1 ps (BC) with no negative total, worst hold slack +38.4 ps at WC but -40.2 ps at BC (total -6,131.7 ps) on 246 output ports, reset tree of 13 buffers | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core, started from X | not run, because detailed routing has not finished | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
 | Line and branch coverage of the RTL, cover points | on the tree before the HARQ lock fixes and the 27 newest tests: lines 97.3 % (1,191 of 1,224), branches 97.8 % (1,747 of 1,786), every unit at least 96.1 %, 142 of 142 cover points, 104 top-level tests merged. Not measured on the current tree | 90 % per unit and in total, every cover point | `make coverage` |
@@ -126,7 +126,7 @@ run of the CI targets. No release is named. Release 1.0 needs `make synth` and
 ## Known issues
 
 - The `make synth` figures come from core RTL older than the current one, without the registered APP and sign write controls, the channel read behind the candidate and the lane-dependent widths. The current core RTL has been synthesized at 13 and 32 lanes only.
-- `make pnr` has not passed, because detailed routing of the 13-lane core has not been run to its end. On four threads its first two iterations take 85 minutes and 19.4 GB, close to the flow's 20 GB cap, and leave 3,801 violations, so with the 50 minutes of the stages before it the layout takes well over three hours. A smaller core (see the next line) would shorten it.
+- `make pnr` fails on hold at BC on 246 output ports (worst -40.2 ps), while every register and macro path meets hold at both corners. The outputs are captured by a virtual clock with the WC tree latency of 470 ps at both corners (`syn/constraint.sdc`), because a BC latency there would also move the WC setup capture, so at BC their hold requirement is 150 ps stricter than the SDC's own BC tree latency of 320 ps would set. The hold repair after global routing left them at +3 to +8 ps on estimated wires, and the extracted routed wires take about 45 ps more off. The layout takes 3 h 21 min, of which detailed routing is 2 h 29 min at up to 19.6 GB.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
@@ -135,6 +135,7 @@ run of the CI targets. No release is named. Release 1.0 needs `make synth` and
 - The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384.
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
 - `tb_random_reset_1` and `tb_random_reset_2` fail. A reset of one cycle in mid-traffic (during a HARQ write burst on one seed, during a completion record write on the other) fails `a_rd_hold` of the channel memory checker of a decoder core in the first cycle after the reset. Other one-cycle resets earlier in the same runs pass. Whether the checker or the channel memory is at fault has not been found.
+- The interface specification does not say whether a HARQ job refused as unsupported holds its process, so `tb_random_noretry` accepts unsupported or HARQ invalid for a combining job posted behind such a job that was killed in its slot.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_design_probe.sv`, because the ports do not show what they check.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
