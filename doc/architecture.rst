@@ -641,6 +641,9 @@ the kept global-routing database):
    * - Run (13 lanes, current core RTL)
      - Result
      - Make target
+   * - routed netlist (``6_final.v``), started from X
+     - control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model, in 13 min 37 s beside a CI run at 0.54 GB
+     - ``make pnr-gate``
    * - synthesized netlist, started from X
      - control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model
      - ``make pnr-gate-synth``

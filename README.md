@@ -111,7 +111,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 |---|---|---|---|
 | Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner, older core RTL | 2,871,892 cells, 559,149 um2, 841 macros, worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), TNS 0, per unit in `doc/architecture.rst` | no negative slack | `make synth` |
 | Layout of one core at 13 lanes, WC and BC | fails on hold at BC. 59,553 standard cells (49,138 from synthesis) and 19 macros, every one of 57,415 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +560.8 ps (WC) and +753.1 ps (BC) with no negative total, worst hold slack +38.4 ps at WC but -40.2 ps at BC (total -6,131.7 ps) on 246 output ports, reset tree of 13 buffers | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
-| Gate-level test of the routed core, started from X | not run, because detailed routing has not finished | every control output known after reset, every block as the model | `make pnr-gate` |
+| Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
 | Line and branch coverage of the RTL, cover points | on the tree before the HARQ lock fixes and the 27 newest tests: lines 97.3 % (1,191 of 1,224), branches 97.8 % (1,747 of 1,786), every unit at least 96.1 %, 142 of 142 cover points, 104 top-level tests merged. Not measured on the current tree | 90 % per unit and in total, every cover point | `make coverage` |
 | Mutants (deliberate test bugs), 49 rows | 47 run and killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
