@@ -113,14 +113,14 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Layout of one core at 13 lanes, WC and BC | fails on hold at BC. 59,553 standard cells (49,138 from synthesis) and 19 macros, every one of 57,415 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +560.8 ps (WC) and +753.1 ps (BC) with no negative total, worst hold slack +38.4 ps at WC but -40.2 ps at BC (total -6,131.7 ps) on 246 output ports, reset tree of 13 buffers | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
-| Line and branch coverage of the RTL, cover points | on the tree before the HARQ lock fixes and the 27 newest tests: lines 97.3 % (1,191 of 1,224), branches 97.8 % (1,747 of 1,786), every unit at least 96.1 %, 142 of 142 cover points, 104 top-level tests merged. Not measured on the current tree | 90 % per unit and in total, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,198 of 1,231), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 142 of 142 cover points, 115 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
 | Mutants (deliberate test bugs), 49 rows | 47 run and killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
-| SymbiYosys proofs | 22 tasks of 17 proofs pass | all pass | `make formal` |
-| Unit, model and top-level tests, proofs counted under `make formal` | 151 passed, none failed | all pass | `make test` |
-| CI on a clean clone with an empty HOME and no standard input | 8 processors, targets run one after the other and every mutant row run: lint 31 s (147 s of processor time), elab 47 s (54 s), test 963 s (5,857 s), formal 710 s (1,666 s), mutants 1,218 s (5,226 s, of which about 3,760 s are the 47 rows that records can replace); coverage was still building when the figures were taken. In one make, as `.ci/run` runs them, the targets overlap, and that run was not timed on this tree. 2 processors: not measured on this tree | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| SymbiYosys proofs | 24 tasks of 19 proofs pass | all pass | `make formal` |
+| Unit, model and top-level tests, proofs counted under `make formal` | 145 passed, none failed, none known failing (the 115 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
+| CI on a clean clone with an empty HOME and no standard input | 8 processors, every mutant row run (none from records): 35 min 18 s, 12,879 s user and 818 s system time. Processor time per target and a 2-processor run were not measured on this tree | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
-The mutant, proof and test figures are those of the 8-processor
-run of the CI targets. No release is named. Release 1.0 needs `make synth` and
+The coverage, mutant, proof and test figures are those of that
+`.ci/run`. No release is named. Release 1.0 needs `make synth` and
 `make pnr` to pass on the current RTL.
 
 ## Known issues
@@ -141,7 +141,7 @@ run of the CI targets. No release is named. Release 1.0 needs `make synth` and
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes, so a change to any file of their hierarchy lengthens CI by that much.
-- `.ci/run` has not been timed on 2 processors on the current tree, and `make coverage` has not been run on it. Without coverage its targets take about 13,000 s of processor time on 8 processors with every mutant row run, so a 2-processor run depends on the committed kill records, which take about 3,760 s of it off.
+- `.ci/run` has not been timed on 2 processors on the current tree. On 8 processors with every mutant row run it takes about 13,700 s of processor time, so a 2-processor run depends on the committed kill records, which take off the processor time of the 47 rows they replace.
 - CI elaborates the 32-lane build only, because the 384-lane run takes over a quarter of an hour.
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
