@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
+import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -7,6 +9,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 RESET_FANOUT_LIMIT = 64
 UNCONSTRAINED = 1e29
+FINAL_STAGE = "6_final"
+NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)"
 
 
 class ReportError(Exception):
@@ -80,76 +84,134 @@ def count_left(found, title, count, error, listed=None):
     return matches["count"][0][1], int(matches["count"][0][2])
 
 
+def negative(value):
+    """True for a negative figure, including one printed as -0.0."""
+    return math.copysign(1.0, value) < 0
+
+
+def check_slack(found, failures):
+    title = "slack per corner (ps)"
+    matches = parse(section(found, title), title, {
+        "slack": rf"(\w+) (setup|hold) worst {NUMBER} tns {NUMBER} negative endpoints (\d+)",
+        "path": rf"(\w+) (setup|hold) (path|output|input) {NUMBER} (\S+) to (\S+)",
+        "none": r"(\w+) (setup|hold) (path|output|input) none",
+    })
+    slack = {}
+    for match in matches.get("slack", []):
+        key = (match[1], match[2])
+        if key in slack:
+            raise ReportError(f"{match[2]} slack at {match[1]} twice")
+        slack[key] = (float(match[3]), float(match[4]), int(match[5]))
+    paths = {}
+    for match in matches.get("path", []) + matches.get("none", []):
+        key = (match[1], match[2], match[3])
+        if key in paths:
+            raise ReportError(f"{match[2]} {match[3]} path at {match[1]} twice")
+        paths[key] = match if match.lastindex > 3 else None
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                raise ReportError(f"no {check} slack at {corner}")
+            worst, tns, count = slack[(corner, check)]
+            # OpenSTA gives an infinite worst slack when nothing is constrained
+            if abs(worst) >= UNCONSTRAINED:
+                raise ReportError(f"no constrained {check} path at {corner}")
+            kinds = ("path", "output", "input") if check == "hold" else ("path", "output")
+            for kind in kinds:
+                if (corner, check, kind) not in paths:
+                    raise ReportError(f"no {check} {kind} line at {corner}")
+                match = paths[(corner, check, kind)]
+                if match is None:
+                    raise ReportError(f"no constrained {check} {kind} path at {corner}")
+                path_slack = float(match[4])
+                if kind == "path" and abs(path_slack - worst) > 0.05:
+                    raise ReportError(f"{check} path at {corner} has slack {path_slack}, "
+                                      f"not the worst slack {worst}")
+                if path_slack < worst - 0.05:
+                    raise ReportError(f"{check} {kind} path at {corner} below the worst slack")
+            if negative(worst) != (count > 0) or (count > 0) != negative(tns):
+                raise ReportError(f"{check} at {corner}: {count} negative endpoints against "
+                                  f"worst {worst} and tns {tns}")
+
+        setup, setup_tns, setup_count = slack[(corner, "setup")]
+        hold, hold_tns, hold_count = slack[(corner, "hold")]
+        print(f"{corner}: WNS {min(setup, 0.0):.1f} ps (worst setup slack {setup:.1f}), "
+              f"TNS {setup_tns:.1f} ps, {setup_count} setup endpoints negative, "
+              f"worst hold slack {hold:.1f} ps (hold TNS {hold_tns:.1f}), "
+              f"{hold_count} hold endpoints negative")
+        for check, kind, label in (("setup", "path", "worst setup path"),
+                                   ("setup", "output", "worst output setup"),
+                                   ("hold", "path", "worst hold path"),
+                                   ("hold", "output", "worst output hold"),
+                                   ("hold", "input", "worst input hold")):
+            match = paths[(corner, check, kind)]
+            print(f"  {label} {float(match[4]):.1f} ps, {match[5]} to {match[6]}")
+        if negative(setup) or negative(setup_tns):
+            failures.append(f"negative setup slack at {corner}")
+        if negative(hold) or negative(hold_tns):
+            failures.append(f"negative hold slack at {corner}")
+
+
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: pnr_check.py REPORTS_DIR LOGS_DIR")
-    reports = Path(sys.argv[1])
-    logs = Path(sys.argv[2])
+    parser = argparse.ArgumentParser(
+        description="Pass criteria of the layout, from the flow's reports and logs.")
+    parser.add_argument("reports", type=Path, help="reports folder of the flow")
+    parser.add_argument("logs", type=Path, help="logs folder of the flow")
+    parser.add_argument("--stage", default=FINAL_STAGE,
+                        help="database the layout report was made from (default 6_final)")
+    args = parser.parse_args()
+    reports, logs, stage = args.reports, args.logs, args.stage
+    final = stage == FINAL_STAGE
     failures = []
-    number = r"(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)"
 
     try:
-        # size
-        size = read_metrics(logs / "6_report.json", (
-            "finish__design__instance__count__stdcell",
-            "finish__design__instance__count__macros",
-            "finish__design__instance__area__stdcell",
-            "finish__design__instance__utilization",
-        ))
-        cells = int(size["finish__design__instance__count__stdcell"])
-        macros = int(size["finish__design__instance__count__macros"])
-        area = size["finish__design__instance__area__stdcell"]
-        utilization = 100.0 * size["finish__design__instance__utilization"]
-        print(f"standard cells {cells} (area {area:.1f} um2), macros {macros}, "
-              f"utilization {utilization:.1f} percent")
+        if final:
+            layout_report = reports / "uln_pnr.rpt"
 
-        # router violations, from the router's metric and its own report
-        drc = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
-        drc_errors = int(drc["detailedroute__route__drc_errors"])
-        drc_listed = len(re.findall(r"^\s*violation type:", read_text(reports / "5_route_drc.rpt"),
-                                    re.MULTILINE))
-        print(f"router DRC violations {drc_errors}, listed in 5_route_drc.rpt {drc_listed}")
-        if drc_errors != 0 or drc_listed != 0:
-            failures.append("router DRC violations")
+            # size
+            size = read_metrics(logs / "6_report.json", (
+                "finish__design__instance__count__stdcell",
+                "finish__design__instance__count__macros",
+                "finish__design__instance__area__stdcell",
+                "finish__design__instance__utilization",
+            ))
+            cells = int(size["finish__design__instance__count__stdcell"])
+            macros = int(size["finish__design__instance__count__macros"])
+            area = size["finish__design__instance__area__stdcell"]
+            utilization = 100.0 * size["finish__design__instance__utilization"]
+            print(f"standard cells {cells} (area {area:.1f} um2), macros {macros}, "
+                  f"utilization {utilization:.1f} percent")
 
-        # Each file is written after the one before it, so an older one is left from an earlier
-        # run.
-        layout_report = reports / "uln_pnr.rpt"
+            # router violations, from the router's metric and its own report
+            drc = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
+            drc_errors = int(drc["detailedroute__route__drc_errors"])
+            drc_listed = len(re.findall(r"^\s*violation type:",
+                                        read_text(reports / "5_route_drc.rpt"), re.MULTILINE))
+            print(f"router DRC violations {drc_errors}, listed in 5_route_drc.rpt {drc_listed}")
+            if drc_errors != 0 or drc_listed != 0:
+                failures.append("router DRC violations")
+
+            # Each file is written after the one before it, so an older one is left from an
+            # earlier run.
+            order = [reports / "5_route_drc.rpt", logs / "5_2_route.json",
+                     logs / "6_report.json", layout_report]
+        else:
+            layout_report = reports / f"uln_pnr_{stage}.rpt"
+            stage_logs = sorted(logs.glob(f"{stage.split('_')[0]}_*.log"))
+            stage_logs = [path for path in stage_logs if not path.name.endswith(".tmp.log")]
+            if not stage_logs:
+                raise ReportError(f"no log of stage {stage} in {logs}")
+            order = stage_logs[-1:] + [layout_report]
+            print(f"stage {stage}: size, router DRC and routing are checked only at "
+                  f"{FINAL_STAGE}, and slack comes from placement estimates of the wires")
+
         found = sections(layout_report)
-        order = [reports / "5_route_drc.rpt", logs / "5_2_route.json", logs / "6_report.json",
-                 layout_report]
         for earlier, later in zip(order, order[1:]):
             if later.stat().st_mtime < earlier.stat().st_mtime:
                 raise ReportError(f"{later} is older than {earlier.name}, left from an earlier run")
 
         # slack per corner
-        title = "slack per corner (ps)"
-        matches = parse(section(found, title), title, {
-            "slack": rf"(\w+) (setup|hold) worst {number} tns {number}",
-            "path": r"(\w+) (setup|hold) path \S+ to \S+",
-        })
-        slack = {}
-        for match in matches.get("slack", []):
-            key = (match[1], match[2])
-            if key in slack:
-                raise ReportError(f"{match[2]} slack at {match[1]} twice")
-            slack[key] = (float(match[3]), float(match[4]))
-        paths = {(match[1], match[2]) for match in matches.get("path", [])}
-        for corner in CORNERS:
-            for check in ("setup", "hold"):
-                if (corner, check) not in slack:
-                    raise ReportError(f"no {check} slack at {corner}")
-                # OpenSTA gives an infinite worst slack when nothing is constrained
-                if (corner, check) not in paths or abs(slack[(corner, check)][0]) >= UNCONSTRAINED:
-                    raise ReportError(f"no constrained {check} path at {corner}")
-            worst, tns = slack[(corner, "setup")]
-            hold, hold_tns = slack[(corner, "hold")]
-            print(f"{corner}: WNS {min(worst, 0.0):.1f} ps (worst setup slack {worst:.1f}), "
-                  f"TNS {tns:.1f} ps, worst hold slack {hold:.1f} ps (hold TNS {hold_tns:.1f})")
-            if worst < 0 or tns < 0:
-                failures.append(f"negative setup slack at {corner}")
-            if hold < 0 or hold_tns < 0:
-                failures.append(f"negative hold slack at {corner}")
+        check_slack(found, failures)
 
         # placement
         instances, unplaced = count_left(found, "placement", r"instances (\d+) unplaced (\d+)",
@@ -161,8 +223,9 @@ def main():
         # routing
         nets, unrouted = count_left(found, "routing", r"signal nets (\d+) unrouted (\d+)",
                                     "no net count", {"net": r"unrouted net \S+"})
-        print(f"signal nets {nets}, unrouted {unrouted}")
-        if unrouted:
+        print(f"signal nets {nets}, unrouted {unrouted}"
+              + ("" if final else f" (not a criterion at {stage})"))
+        if unrouted and final:
             failures.append("unrouted nets")
 
         # reset tree
@@ -203,7 +266,7 @@ def main():
         print(f"FAIL: {failure}")
     if failures:
         return 1
-    print("PASS")
+    print("PASS" if final else f"PASS at {stage}, on the criteria checked there")
     return 0
 
 

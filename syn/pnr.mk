@@ -37,16 +37,20 @@ endef
 
 # figures per corner, placement and routing state, and the reset tree, from the final database
 # PNR_STAGE=4_cts reads the database after the clock tree instead, with placement parasitics.
+# The flow's run target has no prerequisites, so the report starts no flow step. Its output,
+# worst paths in full included, goes only to its log beside the flow's own.
 PNR_STAGE ?= 6_final
+PNR_REPORT_LOG = $(PNR_LOGS)/uln_pnr_report_$(PNR_STAGE).log
 
 define pnr_report
 	ULN_PNR_STAGE=$(PNR_STAGE) $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_pnr.tcl \
-		RUN_LOG_NAME_STEM=uln_pnr_report_$(PNR_STAGE) > $(PNR_DIR)/uln_pnr_report_$(PNR_STAGE).log
+		RUN_LOG_NAME_STEM=uln_pnr_report_$(PNR_STAGE) > /dev/null || \
+		{ tail -n 20 $(PNR_REPORT_LOG); exit 1; }
 	@cat $(PNR_REPORTS)/uln_pnr$(if $(filter 6_final,$(PNR_STAGE)),,_$(PNR_STAGE)).rpt
 endef
 
 define pnr_check
-	$(PYTHON) scripts/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
+	$(PYTHON) scripts/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS) --stage $(PNR_STAGE)
 endef
 
 .PHONY: pnr pnr-flow pnr-report pnr-check

@@ -1,8 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(ULN_PNR_STAGE)
 load_design $stage.odb $stage.sdc
-# the virtual clocks of the ports stay ideal
-set_propagated_clock [get_clocks clk]
+set_propagated_clock [all_clocks]
 
 # the flow's own extraction of the routed wires, or placement estimates for an earlier stage
 if {$stage == "6_final"} {
@@ -14,19 +13,48 @@ if {$stage == "6_final"} {
 }
 set block [ord::get_db_block]
 
+# One path per endpoint is asked for, with room for every endpoint of the design, so the count
+# cannot be cut short.
+proc negative_endpoints {corner delay} {
+  set failing [dict create]
+  foreach path_end [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+    -group_path_count [expr {max(1, [sta::endpoint_count])}] -endpoint_path_count 1] {
+    if {[get_property $path_end slack] < 0} {
+      dict set failing [get_full_name [get_property $path_end endpoint]] 1
+    }
+  }
+  return [dict size $failing]
+}
+
+# worst path of a corner over every path group, written in full to the log
+# The path ends of a search are freed by the next search, so each one is printed at once.
+proc report_worst_path {out corner check kind args} {
+  set delay [expr {$check == "setup" ? "max" : "min"}]
+  set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
+    {*}$args] 0]
+  if {$path_end == ""} {
+    puts $out "$corner $check $kind none"
+    return
+  }
+  set endpoint [get_property $path_end endpoint]
+  puts $out [format "%s %s %s %.1f %s to %s" $corner $check $kind [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] [get_full_name $endpoint]]
+  puts "\n== $corner $check, worst $kind"
+  report_checks -path_delay $delay -corner $corner -to $endpoint -format full_clock_expanded \
+    -fields {fanout cap slew} -digits 1
+}
+
 # slack per corner
 puts $out "== slack per corner (ps)"
 foreach corner $::env(CORNERS) {
-  foreach {check min_max} {setup -max hold -min} {
-    set worst [sta::worst_slack -corner $corner $min_max]
-    set total [sta::total_negative_slack -corner $corner $min_max]
-    puts $out [format "%s %s worst %.1f tns %.1f" $corner $check $worst $total]
-    set path_end [lindex [find_timing_paths -path_delay [string range $min_max 1 end] \
-      -corner $corner] 0]
-    if {$path_end != ""} {
-      puts $out [format "%s %s path %s to %s" $corner $check \
-        [get_full_name [get_property $path_end startpoint]] \
-        [get_full_name [get_property $path_end endpoint]]]
+  foreach {check delay} {setup max hold min} {
+    puts $out [format "%s %s worst %.1f tns %.1f negative endpoints %d" $corner $check \
+      [sta::worst_slack -corner $corner -$delay] \
+      [sta::total_negative_slack -corner $corner -$delay] [negative_endpoints $corner $delay]]
+    report_worst_path $out $corner $check path
+    report_worst_path $out $corner $check output -to [all_outputs]
+    if {$check == "hold"} {
+      report_worst_path $out $corner $check input -from [all_inputs -no_clocks]
     }
   }
 }
@@ -83,7 +111,11 @@ proc is_buffer {inst} {
 }
 
 puts $out "\n== reset tree"
-set port_net [[$block findBTerm rst_n] getNet]
+set port [$block findBTerm rst_n]
+if {$port == "NULL"} {
+  error "no rst_n port in [$block getName]"
+}
+set port_net [$port getNet]
 set port_sinks [net_sinks $port_net]
 set port_other 0
 foreach iterm $port_sinks {
