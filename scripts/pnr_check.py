@@ -10,6 +10,8 @@ CORNERS = ("WC", "BC")
 RESET_FANOUT_LIMIT = 64
 UNCONSTRAINED = 1e29
 FINAL_STAGE = "6_final"
+STAGE_GROUPS = ("synthesis", "floorplan", "placement", "clock_tree", "global_routing",
+                "detailed_routing", "rest")
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)"
 
 
@@ -152,6 +154,34 @@ def check_slack(found, failures):
             failures.append(f"negative hold slack at {corner}")
 
 
+def report_stages(found):
+    """Time and peak memory of the flow stages, for the record and not a criterion."""
+    title = "flow stages (time h:mm:ss, peak memory MB)"
+    names = r"(?: missing ([\w ]+?))?(?: no figures ([\w ]+))?"
+    matches = parse(section(found, title), title, {
+        "total": r"total\s+(\d+):(\d\d):(\d\d)\s+(\d+) logs (\d+)( partial)?",
+        "group": rf"(\w+)\s+(?:(\d+:\d\d:\d\d)\s+(\d+) logs (\d+)|none){names}",
+    })
+    groups = {}
+    for match in matches.get("group", []):
+        if match[1] in groups:
+            raise ReportError(f"flow stage {match[1]} twice")
+        groups[match[1]] = match
+    if set(groups) != set(STAGE_GROUPS) or len(matches.get("total", [])) != 1:
+        raise ReportError("flow stages incomplete")
+    for group in STAGE_GROUPS:
+        match = groups[group]
+        figures = f"{match[2]}, {int(match[3]) / 1024:.1f} GB" if match[2] else "none"
+        notes = ([f"no log {name}" for name in (match[5] or "").split()]
+                 + [f"{name} without figures" for name in (match[6] or "").split()])
+        if notes:
+            figures += f" ({', '.join(notes)})"
+        print(f"  {group.replace('_', ' ')}: {figures}")
+    total = matches["total"][0]
+    print(f"  total {total[1]}:{total[2]}:{total[3]}, peak {int(total[4]) / 1024:.1f} GB"
+          + (", partial" if total[6] else ""))
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Pass criteria of the layout, from the flow's reports and logs.")
@@ -258,6 +288,10 @@ def main():
         if sum(count for _, count in units) != total:
             raise ReportError(f"hold buffers per unit do not add up to the total {total}")
         print(f"hold buffers {total}: " + ", ".join(f"{unit} {count}" for unit, count in units))
+
+        # flow stages
+        print("flow stages:")
+        report_stages(found)
     except ReportError as err:
         print(f"FAIL: {err}")
         return 1

@@ -35,7 +35,8 @@ define pnr_flow
 	ulimit -v $(PNR_MEMORY_KB) && $(PNR_FLOW) finish
 endef
 
-# figures per corner, placement and routing state, and the reset tree, from the final database
+# figures per corner, placement and routing state, the reset tree and the stage times, from the
+# final database
 # PNR_STAGE=4_cts reads the database after the clock tree instead, with placement parasitics.
 # The flow's run target has no prerequisites, so the report starts no flow step. Its output,
 # worst paths in full included, goes only to its log beside the flow's own.

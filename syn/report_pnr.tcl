@@ -210,4 +210,104 @@ foreach unit [lsort [array names hold_count]] {
 }
 puts $out [format "%-32s %6d" total $hold_total]
 
+# flow stages
+# Time and peak resident memory are read from the last line of each stage's log, because the
+# metrics files of the stages hold neither. A stage still running has only its .tmp.log, so it is
+# listed as missing. The expected logs are those of the flow release in use.
+set stage_groups {
+  synthesis {^1_} {1_1_yosys_canonicalize 1_2_yosys 1_synth}
+  floorplan {^2_} {2_1_floorplan 2_2_floorplan_macro 2_3_floorplan_tapcell 2_4_floorplan_pdn}
+  placement {^3_} {3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp 3_4_place_resized 3_5_place_dp}
+  clock_tree {^4_} {4_1_cts}
+  global_routing {^5_1_} {5_1_grt}
+  detailed_routing {^5_2_} {5_2_route}
+  rest {^[0-9]} {5_3_fillcell 6_1_fill 6_1_merge 6_report}
+}
+
+proc log_figures {path} {
+  set file [open $path]
+  set figures ""
+  foreach line [split [read $file] "\n"] {
+    if {[regexp {^Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: ([0-9]+)KB\.} $line -> \
+      elapsed memory]} {
+      set seconds 0.0
+      foreach part [split $elapsed ":"] {
+        set seconds [expr {$seconds * 60 + [scan $part %f]}]
+      }
+      set figures [list $seconds $memory]
+    }
+  }
+  close $file
+  return $figures
+}
+
+proc format_time {seconds} {
+  set seconds [expr {round($seconds)}]
+  return [format "%d:%02d:%02d" [expr {$seconds / 3600}] [expr {$seconds / 60 % 60}] \
+    [expr {$seconds % 60}]]
+}
+
+puts $out "\n== flow stages (time h:mm:ss, peak memory MB)"
+foreach {group pattern expected} $stage_groups {
+  set group_of($group) {}
+}
+foreach path [lsort [glob -nocomplain -directory $::env(LOG_DIR) {[0-9]_*.log}]] {
+  set name [file rootname [file tail $path]]
+  if {[string match *.tmp $name]} {
+    continue
+  }
+  foreach {group pattern expected} $stage_groups {
+    if {[regexp $pattern $name]} {
+      lappend group_of($group) $name
+      break
+    }
+  }
+}
+set total_seconds 0.0
+set total_memory 0
+set total_counted 0
+set partial 0
+foreach {group pattern expected} $stage_groups {
+  set missing {}
+  foreach name $expected {
+    if {[lsearch -exact $group_of($group) $name] < 0} {
+      lappend missing $name
+    }
+  }
+  set unreadable {}
+  set seconds 0.0
+  set memory 0
+  set counted 0
+  foreach name $group_of($group) {
+    set figures [log_figures $::env(LOG_DIR)/$name.log]
+    if {$figures == ""} {
+      lappend unreadable $name
+      continue
+    }
+    set seconds [expr {$seconds + [lindex $figures 0]}]
+    set memory [expr {max($memory, [lindex $figures 1] / 1024)}]
+    incr counted
+  }
+  if {$counted} {
+    set line [format "%-17s %s %6d logs %d" $group [format_time $seconds] $memory $counted]
+  } else {
+    set line [format "%-17s none" $group]
+  }
+  if {[llength $missing]} {
+    append line " missing [join $missing]"
+  }
+  if {[llength $unreadable]} {
+    append line " no figures [join $unreadable]"
+  }
+  puts $out $line
+  set total_seconds [expr {$total_seconds + $seconds}]
+  set total_memory [expr {max($total_memory, $memory)}]
+  incr total_counted $counted
+  if {[llength $missing] || [llength $unreadable]} {
+    set partial 1
+  }
+}
+puts $out [format "%-17s %s %6d logs %d%s" total [format_time $total_seconds] $total_memory \
+  $total_counted [expr {$partial ? " partial" : ""}]]
+
 close $out
