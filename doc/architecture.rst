@@ -538,12 +538,51 @@ tree and at global routing, because no repair follows detailed routing and
 the routed wires move hold slack by a few picoseconds.
 
 After the flow, ``syn/report_pnr.tcl`` reads the final database with the
-flow's extracted parasitics and propagated clocks, and
-``scripts/pnr_check.py`` applies the pass criteria below. A missing report,
-a missing section or a line the script cannot parse fails the target.
-``make pnr-report`` and ``make pnr-check`` repeat the two steps on an
-existing run, and ``PNR_STAGE=4_cts`` makes the report read the database
-after the clock tree instead.
+flow's extracted parasitics and propagated clocks and writes ``uln_pnr.rpt``
+into the flow's reports folder. Its sections are listed below. Every path
+named in the slack section is also written in full to the report's log
+(``uln_pnr_report_6_final.log`` beside the flow's logs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Contents
+   * - ``slack per corner (ps)``
+     - at WC and at BC, for setup and for hold: worst slack, total negative
+       slack, number of endpoints with negative slack, and the start and end
+       of the path to the endpoint with the worst slack over all path groups.
+       Also the worst setup and hold paths ending at an output port and the
+       worst hold path starting at an input port other than ``clk``
+   * - ``placement``
+     - instances and unplaced instances
+   * - ``routing``
+     - signal nets with two or more terminals, and those without a routed
+       wire (the first ten by name)
+   * - ``reset tree``
+     - sinks of the ``rst_n`` port that are not buffers, and the nets,
+       buffers and largest fanout of its buffer tree
+   * - ``hold buffers per unit``
+     - hold buffers counted at the unit they feed (see Hold below)
+   * - ``flow stages``
+     - time and peak resident memory of synthesis (``1_*``), floorplan
+       (``2_*``), placement (``3_*``), clock tree (``4_*``), global routing
+       (``5_1_*``), detailed routing (``5_2_*``) and the rest, summed from the
+       last line of each stage log. A log that is missing, still running or
+       without those figures is named, and the total is then marked partial
+
+``scripts/pnr_check.py`` applies the pass criteria below to the report. A
+missing report, a missing section or a line the script cannot parse fails
+the target, and so does a report that contradicts itself: a worst path
+whose slack is not the worst slack, a port path below it, or a count of
+negative endpoints that disagrees with the worst and total slack. A slack
+printed as -0.0 counts as negative. The stage figures are printed and are
+no criterion. ``make pnr-report`` and ``make pnr-check`` repeat the two
+steps on an existing run. With ``PNR_STAGE=4_cts`` the report reads the
+database after the clock tree with placement estimates of the wires and
+writes ``uln_pnr_4_cts.rpt``, and the script then checks slack, placement
+and the reset tree only, because size, router violations and routing exist
+only in the final database.
 
 .. list-table::
    :header-rows: 1
