@@ -46,6 +46,7 @@ class uln_tb_tests;
         if (!found) run_cores(name, found);
         if (!found) run_directed(name, found);
         if (!found) run_rules(name, found);
+        if (!found) run_refused(name, found);
         if (!found) run_cover(name, found);
         if (!found) run_spec(name, found);
         if (!found) run_numerics(name, found);
@@ -61,6 +62,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_cores.svh"
   `include "uln_tb_tests_directed.svh"
   `include "uln_tb_tests_rules.svh"
+  `include "uln_tb_tests_refused.svh"
   `include "uln_tb_tests_cover.svh"
   `include "uln_tb_tests_spec.svh"
   `include "uln_tb_tests_numerics.svh"

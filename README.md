@@ -135,6 +135,7 @@ The coverage, mutant, proof and test figures are those of that
 - The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384.
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
 - The interface specification does not say whether a HARQ job refused as unsupported holds its process, so `tb_random_noretry` accepts unsupported or HARQ invalid for a combining job posted behind such a job that was killed in its slot.
+- `tb_refused_harq_kill` and `tb_refused_harq_between` fail on the build without retry. A HARQ job refused as unsupported that is killed, in its slot or before its fetch, completes with HARQ_INVALID set and enters its process into the invalid-process table, so the combining job behind it completes HARQ invalid instead of decoding, and with the table full the killed job's record waits for an entry. The tests expect such a job never to hold its process, its kill to enter nothing and its record to have HARQ_INVALID clear.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_design_probe.sv`, because the ports do not show what they check.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
