@@ -260,11 +260,13 @@ shipped default build (``JOB_SLOTS`` 8, ``ENCODER_EN``, ``HARQ_EN`` and
 the encoder and the HARQ combiner out and runs ``tb_harq_none``,
 ``tb_encode_none``, ``tb_spec_build_bare`` and ``tb_random_bare``.
 ``build/tb_noretry_lanes32`` leaves the retry out, has ``JOB_SLOTS`` 3 and runs
-``tb_spec_build_noretry`` and ``tb_random_noretry``.
+``tb_spec_build_noretry``, ``tb_random_noretry`` and the three ``tb_refused_harq*``
+tests.
 CAPABILITY must report ``TB_CORES`` decoder cores, 2 in
 every build. A test is run with ``make run-tb_<name>`` and passes only when
 the simulator exits with 0 and prints ``PASS``. Its log is
-``build/tb_<name>/sim.log``. Every run uses ``+verilator+seed+7``.
+``build/tb_<name>/sim.log``. Every run uses ``+verilator+seed+7`` unless its
+row below names another seed.
 A ``$error`` or ``$fatal`` at elaboration, such as a failed parameter check,
 stops every simulation build (``-Werror-USERERROR -Werror-USERFATAL``), the
 lint, ``make elab`` and every proof, while most other Verilator warnings of a
@@ -934,6 +936,21 @@ bare build or the build without retry.
      - The checks of ``tb_spec_build_bare`` for RETRY descriptors on the build without retry and with JOB_SLOTS 3, with Zc above ``LANES`` and OPCODE 3 as well. With process 130 in the invalid-process table, a combining job with RETRY on it completes HARQ invalid, a first transmission with RETRY on it and a combining job with RETRY on another process complete unsupported, and the table keeps 130. Then every job of ``lanes32.vec``.
      -
      - retry left out, JOB_SLOTS below 8
+   * - ``tb_refused_harq``
+     - no retry 32
+     - HARQ jobs with RETRY set, which this build refuses, on processes whose soft buffer the testbench has loaded with the model's buffer after the failing first transmission of process 1 of ``harq.vec``. The refused jobs take the process 10 vectors, whose Ncb of 1,980 is above the 1,056 of the process 1 jobs. A refused combining job with the combining job of process 1 behind it in one ring, a refused first transmission with the combining job posted on another ring once the refused job is in its slot, and both refused kinds ahead of one combining job with random ready and latency (70 percent and up to 32 cycles on the data master, 60 percent and up to 40 on the HARQ master). Every refused job completes unsupported with HARQ_INVALID clear and moves no data. No HARQ burst may reach the process before the combining job's descriptor response or outside its soft blocks, and the combining job must match the model, soft buffer included (the first transmission of process 1 fails alone and the combination passes). With quiet ports, the combining job's first LLR read may trail the later of its descriptor response and the refused job's record address by at most the latency the same job showed alone on another process plus 64 cycles. Simulator seed 61, watchdog 500,000 cycles.
+     -
+     - a job refused as unsupported never touches the soft buffer or holds its process
+   * - ``tb_refused_harq_kill``
+     - no retry 32
+     - Refused HARQ jobs killed before their record is issued, each followed by the combining job of process 1 over a loaded buffer. A refused combining job is killed in its slot with CPL_CTRL.ENABLE clear and its combining job already behind it in the ring, a refused first transmission is killed the same way before a combining job is posted on another ring, and a refused combining job is aborted while pending under QUIESCE with its combining job right behind it. Each abort must answer killed or pending, each refused job completes aborted with HARQ_INVALID clear and moves no data, the invalid-process table stays empty (read also right after the kill, while the record waits), and every combining job matches the model. Then eight LLR read errors fill the table, and a refused combining job killed in its slot and a refused first transmission aborted while pending must complete within 20,000 cycles of CPL_CTRL.ENABLE being set, with GLOBAL_ERROR bit 1 and IRQ_STATUS.HARQ_INV_FULL clear and the table unchanged. Simulator seed 67, watchdog 500,000 cycles.
+     -
+     - a kill of a job refused as unsupported never enters its process and needs no table entry
+   * - ``tb_refused_harq_between``
+     - no retry 32
+     - The pair of process 10 of ``harq.vec`` on three processes, with a refused job between the first transmission (status OK) and the combining job: a refused combining job in the ring of both, a refused first transmission on another ring, in its slot before the combining job is posted, and, with the random ready and latency of ``tb_refused_harq``, a refused combining job aborted while pending under QUIESCE. The combining job must match the model, soft buffer included, so it combines against the first transmission's buffer alone. No HARQ burst may reach the process between the first transmission's record address and the combining job's descriptor response, nor outside the combining job's soft blocks, and the table must stay empty. Simulator seed 73, watchdog 500,000 cycles.
+     -
+     - a later job on the process is treated as if the refused job had never been posted
 
 Unit tests of the core and the combiner
 ---------------------------------------
