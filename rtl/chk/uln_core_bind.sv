@@ -47,4 +47,14 @@ bind uln_dec_core uln_core_chk #(
     .chan_rd_en(chan_rd_en),
     .chan_released(released && state != ST_IDLE)
 );
+
+bind uln_core_issue uln_core_issue_chk u_issue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chan_rd_en(chan_rd_en),
+    .chan_rd_take(chan_rd_take),
+    .read_valid(read_valid),
+    .read_use_app(read_use_app),
+    .read_forward(read_forward)
+);
 `default_nettype wire
