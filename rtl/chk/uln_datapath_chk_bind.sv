@@ -89,6 +89,7 @@ bind uln_chan_mem uln_datapath_chk_chan #(
     .comb_core(comb.core),
     .comb_rd_en(comb.rd_en),
     .comb_rd_bank(comb.rd_bank),
+    .comb_rd_data(comb.rd_data),
     .comb_wr_en(comb.wr_en),
     .comb_wr_bank(comb.wr_bank),
     .fill_wq_valid(fill_wq_valid),

@@ -22,6 +22,7 @@ module uln_datapath_chk_chan
     input logic comb_core,
     input logic comb_rd_en,
     input logic comb_rd_bank,
+    input logic [LANES-1:0][SOFT_W-1:0] comb_rd_data,
     input logic comb_wr_en,
     input logic comb_wr_bank,
     input logic fill_wq_valid,
@@ -135,6 +136,20 @@ module uln_datapath_chk_chan
 
   a_fill_rd_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !fill_rd_pending |-> fill_rd_data == '0);
+
+  // combine read return
+  logic comb_rd_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comb_rd_pending <= 1'b0;
+    end else begin
+      comb_rd_pending <= comb_rd_hit;
+    end
+  end
+
+  a_comb_rd_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !comb_rd_pending |-> comb_rd_data == '0);
 
   // decoder read return
   logic [CHAN_LATENCY-1:0] rd_valid_pipe;
