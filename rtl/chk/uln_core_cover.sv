@@ -9,7 +9,8 @@ module uln_core_cover
     input logic retry_start,
     input logic kill_start,
     input logic kill_decode,
-    input logic kill_unload
+    input logic kill_unload,
+    input logic chan_read
 );
 
   logic stop_before;
@@ -35,6 +36,10 @@ module uln_core_cover
   cover property (@(posedge clk) disable iff (!rst_n) kill_decode);
   c_kill_unload :
   cover property (@(posedge clk) disable iff (!rst_n) kill_unload);
+
+  // one-cycle reset while a decoder read of the channel bank is in flight
+  c_reset_chan_read :
+  cover property (@(posedge clk) rst_n && $past(!rst_n) && $past(rst_n, 2) && $past(chan_read, 2));
 
 endmodule
 `default_nettype wire

@@ -109,7 +109,8 @@ bind uln_dec_core uln_core_cover u_core_cover (
     .retry_start((state == ST_VERDICT) && retry_wanted && !killed),
     .kill_start((state == ST_IDLE) && ctl.start_valid && kill[ctl.start_slot]),
     .kill_decode((state == ST_DECODE) && kill[slot]),
-    .kill_unload(((state == ST_UNLOAD_WAIT) || (state == ST_UNLOAD)) && kill[slot])
+    .kill_unload(((state == ST_UNLOAD_WAIT) || (state == ST_UNLOAD)) && kill[slot]),
+    .chan_read(chan_rd_en && chan_rd_take)
 );
 
 bind uln_harq_pass uln_harq_cover #(
