@@ -521,6 +521,20 @@ the issue decision does not reach the bank pins. The bank address and enable
 pass through the select between the fill, combine and decoder reads in
 ``uln_chan_mem``.
 
+The output register and the RAM read register are not reset. A decoder read
+taken in the cycle before a reset still loads the output register in the
+reset cycle, so after a one-cycle reset the decoder word changes in the
+first cycle with ``rst_n`` high, and the checker's hold rule (``a_rd_hold``)
+skips that cycle. The issue uses the word only in the cycle after it issues
+a candidate that reads the channel bank. Its candidate and read stage are
+reset, so the first word used after a reset comes from a read taken since.
+``a_chan_word_fresh`` in ``uln_core_issue_chk`` checks this at the issue, and
+``c_reset_chan_read`` in ``uln_core_cover`` counts a one-cycle reset with a
+decoder read in flight. The fill and combine ports return zero unless the
+core took a read of that port at the edge before with ``rst_n`` high
+(``a_fill_rd_idle``, ``a_comb_rd_idle``), so no word read before a reset
+leaves through them.
+
 Layout
 ~~~~~~
 

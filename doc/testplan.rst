@@ -756,8 +756,8 @@ bare build or the build without retry.
      - order of two jobs on one process under random traffic
    * - ``tb_random_reset_1``, ``tb_random_reset_2``
      - 32
-     - The traffic and checks of ``tb_random_1`` with simulator seeds 53 and 71, cut by 14 resets placed over the first three of the four rounds (a reset whose port state did not come in its round waits for it in a later one). Two each come while bursts are open on both masters, in the middle of a HARQ write burst, while a descriptor read is open, while a completion record write waits for its response, during an AXI-Lite write, during an AXI-Lite read (both with jobs open) and at a random cycle, each after a random delay of 1,000 to 31,000 cycles. Four resets last one cycle and the others 2 to 32. In the first cycle with ``rst_n`` high a read of a register with a known reset value, a write of a random value to a read-write register, both, or both on the same register are presented, and the read must return the reset value, or the written value when both name one register. The written register must read back the value within its fields, and after it is restored every register must hold its reset value. The memory model drops the open bursts without a response and keeps the memory, including the beats of a write burst it had taken. Jobs whose record was read before the reset are judged up to it. No burst may reach the buffers of a job cut short, and none may be presented before CONTROL.ENABLE is set again on rings and a completion ring at new addresses. A job cut short is posted again without abort or error, from the first transmission of its process when it is a HARQ job, and must match the model with its soft buffer. A transmission not yet posted goes on after the reset when every transmission before it since the last first transmission completed with the model's status, and otherwise its process starts again from the first transmission. The bound checkers hold the reset rules at the ports, and every planned reset must have come.
-     - 
+     - The traffic and checks of ``tb_random_1`` with simulator seeds 53 and 71, cut by 14 resets placed over the first three of the four rounds (a reset whose port state did not come in its round waits for it in a later one). Two each come while bursts are open on both masters, in the middle of a HARQ write burst, while a descriptor read is open, while a completion record write waits for its response, during an AXI-Lite write, during an AXI-Lite read (both with jobs open) and at a random cycle, each after a random delay of 1,000 to 31,000 cycles. Four resets last one cycle and the others 2 to 32. In the first cycle with ``rst_n`` high a read of a register with a known reset value, a write of a random value to a read-write register, both, or both on the same register are presented, and the read must return the reset value, or the written value when both name one register. The written register must read back the value within its fields, and after it is restored every register must hold its reset value. The memory model drops the open bursts without a response and keeps the memory, including the beats of a write burst it had taken. Jobs whose record was read before the reset are judged up to it. No burst may reach the buffers of a job cut short, and none may be presented before CONTROL.ENABLE is set again on rings and a completion ring at new addresses. A job cut short is posted again without abort or error, from the first transmission of its process when it is a HARQ job, and must match the model with its soft buffer. A transmission not yet posted goes on after the reset when every transmission before it since the last first transmission completed with the model's status, and otherwise its process starts again from the first transmission. The bound checkers hold the reset rules at the ports, and every planned reset must have come. Inside each core, ``a_chan_word_fresh`` of ``uln_core_issue_chk`` fails when the issue takes the channel memory's output word before a decoder read taken since the last reset has reached it.
+     - ``c_reset_chan_read``
      - R3 under random traffic, reset in mid-traffic and an access in the first cycle after it
    * - ``tb_random_bare``
      - bare 32
@@ -1307,6 +1307,10 @@ elaboration when a master uses a higher ID.
    * -
      - ``c_kill_start``, ``c_kill_decode``, ``c_kill_unload``
      - a kill at the start, during the decode and around the unload
+   * -
+     - ``c_reset_chan_read``
+     - a reset of one cycle with a decoder read of the channel bank taken
+       in the cycle before it
    * - ``uln_enc_cover``, ``uln_tb_segment``
      - ``c_tb_crc_spill``, ``c_block_crc``, ``c_kill_payload_read``
      - a TB CRC that does not fit the last payload beat, a CB CRC attached,
