@@ -127,6 +127,7 @@
     env.write_reg("ULN_REG_CPL_CTRL", 0);
     quiesce(0, "");
     env.wait_cycles(20_000);
+    env.service();
     env.check(!victim.done && !job.done, "a record was written while CPL_CTRL.ENABLE was clear");
     env.write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
     env.drain(200_000, "combining right behind a pending abort");
