@@ -7,12 +7,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # clock pin of one of the block's own registers: inputs are launched and outputs captured when the
 # clock reaches that pin, which is the propagated tree latency of each corner after the clock tree
 # and the ideal edge before it. The pin is a register that drives output ports, looked up by name:
-# the first result status bit in the core (its netlist with and without the core's hierarchy, for
-# make pnr and the core of make synth), or the first AXI-Lite read data bit in the top around the
-# cores (the rest and the linked netlist of make synth). A design with none of them stops here.
+# the first result status bit in the core (make pnr and the core of make synth), or the first
+# AXI-Lite read data bit in the top around the cores (the rest and the linked netlist of make
+# synth). Each name is tried as Yosys may leave it, with the unit's hierarchy kept or flattened into
+# the name. A design with none of them stops here.
 proc uln_reference_pin {} {
-  foreach pattern {{u_core/ctl.res_status[0]$*/CLK} {ctl.res_status[0]$*/CLK}
-      {u_fe.u_regs/s_axil_rdata[0]$*/CLK}} {
+  foreach pattern {
+      {u_core/ctl.res_status[0]$*/CLK} {u_core.ctl.res_status[0]$*/CLK} {ctl.res_status[0]$*/CLK}
+      {u_fe.u_regs/s_axil_rdata[0]$*/CLK} {u_fe/u_regs/s_axil_rdata[0]$*/CLK}
+      {u_fe.u_regs.s_axil_rdata[0]$*/CLK}} {
     set pins [get_pins -quiet $pattern]
     if {[llength $pins] == 1} {
       return $pins
