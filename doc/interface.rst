@@ -634,8 +634,10 @@ holds at most 65,535 entries).
 HARQ ownership
 --------------
 
-A HARQ job is a decode job with HARQ set in a build that has the combiner. It
-holds its HARQ process from dispatch until its completion record is issued.
+A HARQ job is a decode job with HARQ set that passes the feature check (check
+2 under Validation), so the build has the combiner and, when RETRY is set,
+the retry. It holds its HARQ process from dispatch until its completion record
+is issued.
 The record is issued only after every data and HARQ write of the job has its
 response, so the process is held until every HARQ write the job was to issue
 has its response.
@@ -664,17 +666,25 @@ entry leaves the table when software writes its process number to
 HARQ_INV_CLEAR, or when a first transmission (HARQ_FIRST set) on that process
 completes with status OK or TB CRC failed. A first transmission does not clear
 the entry at dispatch, so a half-written buffer never becomes readable. A HARQ
-job completing with descriptor error or unsupported status changes nothing,
-and its record has HARQ_INVALID clear.
+job completing with descriptor error changes nothing, and its record has
+HARQ_INVALID clear.
 
 When a combining job (HARQ set, HARQ_FIRST clear) is next to be dispatched
 from its ring and its process is not held, the table is checked. If the
 process is in the table the job completes with status HARQ invalid, transfers
-no data and is never dispatched. This check comes after the OPCODE check and
-before the other checks under Validation, so BLOCKS in its record is 0. A
-descriptor whose OPCODE is invalid is no HARQ job and completes as descriptor
-error whatever its HARQ bits. A first transmission on such a process is
-dispatched normally.
+no data and is never dispatched. This check comes after the OPCODE and
+feature checks (checks 1 and 2 under Validation) and before the descriptor
+error checks of item 3, so BLOCKS in its record is 0. A first transmission on
+such a process is dispatched normally.
+
+A descriptor that fails the OPCODE or the feature check is no HARQ job,
+whatever its HARQ bits, and does not touch the soft buffer. It does not wait
+for its process and never holds it. It completes as descriptor error or
+unsupported, or as aborted when an abort kills it in its slot or was pending
+for it, and in each case its record has HARQ_INVALID clear, its process is not
+entered in the table and its completion does not wait for a table entry. A
+later job on the same process is therefore treated exactly as if this one had
+never been posted.
 
 When an entry is needed and the table is full, that job's completion waits
 while other completions go ahead, and its record is issued once software has
