@@ -136,7 +136,10 @@ that software sees are given under HARQ ownership in the interface chapter.
 ``uln_harq_lock`` keeps, for every slot, the set of other slots whose job
 names the same HARQ process. The set is written once, when a job is copied
 into its slot, so the dispatch check is a mask compare and never searches
-the slots. An owner bit per slot is set when a HARQ job is dispatched and
+the slots. Only HARQ jobs enter the sets. The lock tells them from the
+OPCODE, HARQ and RETRY bits and the build options, so a job that the build
+refuses as unsupported waits for no process, owns none and enters nothing in
+the table. An owner bit per slot is set when a HARQ job is dispatched and
 cleared one cycle after its completion record is committed. A second set
 per slot, also written at the copy, names the slots that already held a job
 of the same process, and a slot leaves it one cycle after its commit. A job

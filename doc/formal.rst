@@ -216,6 +216,17 @@ defaults.
      - 12 cycles
      - reached at step 10 or 11 for every slot, 16 s
      - cover in ``formal/uln_formal_harq_lock.sv``
+   * - With RETRY jobs refused by a build without retry among the HARQ jobs,
+       the three properties of ``formal_harq_lock`` hold, and a refused job
+       owns no process, is in no same-process or earlier-job set, is never
+       turned away as HARQ invalid and enters nothing in the table
+     - as above, proof ``formal_harq_lock_refused``
+     - JOB_SLOTS 2, 2 table entries, 2-bit process numbers, ``RETRY_EN`` 0
+     - abc pdr
+     - unbounded
+     - proved in 26 s
+     - ``a_refused_allowed``, ``a_refused_not_held`` and
+       ``a_refused_no_entry`` in ``rtl/chk/uln_harq_hold_chk.sv``
 
 The front-end properties without a listed twin file are in
 ``formal/uln_formal_fe_jobs_chk.sv``.
@@ -319,11 +330,13 @@ Running
 proofs first, and fails when any task fails, errors, times out, ends
 undecided, has no proof file or leaves no verdict. CI runs it. Every proof
 except ``formal_fe_content``, ``formal_fe_posted``,
-``formal_harq_pass_beats``, ``formal_harq_lock_order`` and
-``formal_harq_lock_hold`` is also a test of ``make test`` with a limit of
-two minutes a task, run as ``make run-formal_cnu_min`` for example. Those
-five run under the ``formal`` target only, with a limit of 30 minutes a
-task, because their run times pass two minutes. ``formal_harq_lock`` is a
+``formal_harq_pass_beats``, ``formal_harq_lock_order``,
+``formal_harq_lock_hold`` and ``formal_harq_lock_refused`` is also a test of
+``make test`` with a limit of two minutes a task, run as ``make
+run-formal_cnu_min`` for example. Those six run under the ``formal`` target
+only, with a limit of 30 minutes a task, because their run times pass two
+minutes or, for the refused-job proof, vary with load as the lock proof
+below does. ``formal_harq_lock`` is a
 test with a limit of 30 minutes, as explained below. A limit is processor
 time of each solver process, and a task also stops after four times its
 limit in wall-clock time, but not before an hour. The wall-clock margin is

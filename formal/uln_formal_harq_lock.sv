@@ -4,7 +4,8 @@ module uln_formal_harq_lock
     parameter int unsigned JOB_SLOTS = 2,
     parameter int unsigned ENTRIES   = 2,
     parameter int unsigned PID_BITS  = 2,
-    parameter int unsigned CHECKS    = 1
+    parameter int unsigned CHECKS    = 1,
+    parameter bit          RETRY_EN  = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,7 @@ module uln_formal_harq_lock
     input logic new_decode,
     input logic new_harq,
     input logic new_first,
+    input logic new_retry,
     input logic [PID_BITS-1:0] new_pid,
 
     // software
@@ -128,10 +130,21 @@ module uln_formal_harq_lock
     copy_job.queue_id = new_queue;
     copy_job.seq = SEQ_W'(new_seq);
     copy_job.desc.opcode = new_decode ? OP_DECODE : OP_ENCODE;
+    copy_job.desc.retry_en = new_retry;
     copy_job.desc.harq_en = new_harq;
     copy_job.desc.harq_first = new_first;
     copy_job.desc.harq_pid = HARQ_PID_W'(new_pid);
   end
+
+  // A HARQ decode job with RETRY set in a build without retry is refused as unsupported and never
+  // combines. The harness decides this from the descriptor, not from the lock.
+  function automatic logic harq_job(uln_job_t job);
+    return (job.desc.opcode == OP_DECODE) && job.desc.harq_en && (RETRY_EN || !job.desc.retry_en);
+  endfunction
+
+  function automatic logic refused_job(uln_job_t job);
+    return (job.desc.opcode == OP_DECODE) && job.desc.harq_en && !RETRY_EN && job.desc.retry_en;
+  endfunction
 
   // the completion writer commits a finished slot that the lock does not hold back, and frees
   // a committed slot later
@@ -197,6 +210,7 @@ module uln_formal_harq_lock
   uln_harq_lock #(
       .JOB_SLOTS(JOB_SLOTS),
       .HARQ_EN  (1'b1),
+      .RETRY_EN (RETRY_EN),
       .ENTRIES  (ENTRIES)
   ) u_harq_lock (
       .clk(clk),
@@ -274,7 +288,7 @@ module uln_formal_harq_lock
   // a HARQ decode job may combine from the pipeline's acceptance until its commit
   logic dispatch_harq;
 
-  assign dispatch_harq = (dispatch.job.desc.opcode == OP_DECODE) && dispatch.job.desc.harq_en;
+  assign dispatch_harq = harq_job(dispatch.job);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -309,7 +323,7 @@ module uln_formal_harq_lock
     end
   end
 
-  assign copy_pending_abort = copy_valid && new_decode && new_harq && copy_pending_hit != '0;
+  assign copy_pending_abort = copy_valid && harq_job(copy_job) && copy_pending_hit != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -360,8 +374,7 @@ module uln_formal_harq_lock
   logic check_valid;
   logic check_combining;
 
-  assign take_harq = (slot_job[take_slot].desc.opcode == OP_DECODE)
-      && slot_job[take_slot].desc.harq_en;
+  assign take_harq = harq_job(slot_job[take_slot]);
   assign check_valid = u_job_table.dispatch_load || u_job_table.reject_load;
   assign check_combining = slot_harq[take_slot] && !slot_job[take_slot].desc.harq_first;
 
@@ -388,6 +401,46 @@ module uln_formal_harq_lock
         for (int f = e + 1; f < ENTRIES; f++) begin
           assert (!(entry_valid[e] && entry_valid[f] && entry_pid[e] == entry_pid[f]));
         end
+      end
+    end
+  end
+
+  // A refused job holds no process and sits in no same-process or earlier-job set, so the lock
+  // treats every other job as if it had never been posted. It is never turned away as HARQ invalid,
+  // and its commit enters nothing in the table.
+  logic [MAX_JOB_SLOTS-1:0] refused;
+  logic release_refused;
+
+  always_comb begin
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      refused[s] = refused_job(slot_job[s]) && SLOT_MASK[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_refused <= 1'b0;
+    end else begin
+      release_refused <= commit_valid && refused[commit_pick];
+    end
+  end
+
+  always_comb begin
+    if (rst_n && CHECKS[3]) begin
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (refused[s]) begin
+          assert (!u_harq_lock.owner[s] && !u_harq_lock.abort_owner[s]);
+          assert (!dispatch_reject[s]);
+          assert (u_harq_lock.earlier[s] == '0 && u_harq_lock.same_pid[s] == '0);
+        end
+        for (int t = 0; t < MAX_JOB_SLOTS; t++) begin
+          if (refused[t]) begin
+            assert (!u_harq_lock.earlier[s][t] && !u_harq_lock.same_pid[s][t]);
+          end
+        end
+      end
+      if (release_refused) begin
+        assert (!u_harq_lock.insert);
       end
     end
   end

@@ -77,7 +77,8 @@ bind uln_job_fe uln_fe_chk #(
 );
 
 bind uln_job_fe uln_harq_hold_chk #(
-    .HARQ_EN(HARQ_EN)
+    .HARQ_EN (HARQ_EN),
+    .RETRY_EN(RETRY_EN)
 ) u_harq_hold_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -85,6 +86,7 @@ bind uln_job_fe uln_harq_hold_chk #(
     .copy_slot(u_harq_lock.copy_slot),
     .copy_opcode(u_harq_lock.copy_job.desc.opcode),
     .copy_harq_en(u_harq_lock.copy_job.desc.harq_en),
+    .copy_retry_en(u_harq_lock.copy_job.desc.retry_en),
     .copy_pid(u_harq_lock.copy_job.desc.harq_pid),
     .copy_aborted(u_harq_lock.copy_aborted),
     .dispatch_valid(dispatch.valid),
@@ -92,8 +94,12 @@ bind uln_job_fe uln_harq_hold_chk #(
     .dispatch_slot(dispatch.slot),
     .dispatch_opcode(dispatch.job.desc.opcode),
     .dispatch_harq_en(dispatch.job.desc.harq_en),
+    .dispatch_retry_en(dispatch.job.desc.retry_en),
     .dispatch_pid(dispatch.job.desc.harq_pid),
     .dispatch_allow(u_harq_lock.dispatch_allow),
+    .dispatch_reject(u_harq_lock.dispatch_reject),
+    .lock_holders(u_harq_lock.owner | u_harq_lock.abort_owner),
+    .entry_valid(harq_entry_valid),
     .record_valid(cpl_wr.req_valid),
     .record_slot(cpl_wr.req_slot),
     .commit_valid(u_harq_lock.commit_valid),

@@ -3,7 +3,8 @@
 module uln_harq_hold_chk
   import uln_pkg::*;
 #(
-    parameter bit HARQ_EN = 1'b1
+    parameter bit HARQ_EN = 1'b1,
+    parameter bit RETRY_EN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,7 @@ module uln_harq_hold_chk
     input logic [SLOT_W-1:0] copy_slot,
     input logic [3:0] copy_opcode,
     input logic copy_harq_en,
+    input logic copy_retry_en,
     input logic [HARQ_PID_W-1:0] copy_pid,
     input logic copy_aborted,
 
@@ -22,8 +24,14 @@ module uln_harq_hold_chk
     input logic [SLOT_W-1:0] dispatch_slot,
     input logic [3:0] dispatch_opcode,
     input logic dispatch_harq_en,
+    input logic dispatch_retry_en,
     input logic [HARQ_PID_W-1:0] dispatch_pid,
     input logic [MAX_JOB_SLOTS-1:0] dispatch_allow,
+    input logic [MAX_JOB_SLOTS-1:0] dispatch_reject,
+
+    // holders as the lock keeps them, and the invalid-process table
+    input logic [MAX_JOB_SLOTS-1:0] lock_holders,
+    input logic [HARQ_INVALID_ENTRIES-1:0] entry_valid,
 
     // record issue and the commit seen by the lock
     input logic record_valid,
@@ -33,6 +41,7 @@ module uln_harq_hold_chk
 );
 
   logic [MAX_JOB_SLOTS-1:0] harq_job;
+  logic [MAX_JOB_SLOTS-1:0] refused;
   logic [HARQ_PID_W-1:0] pid[MAX_JOB_SLOTS];
   logic [MAX_JOB_SLOTS-1:0] holding;
   logic [MAX_JOB_SLOTS-1:0] aborted_holder;
@@ -43,14 +52,21 @@ module uln_harq_hold_chk
   logic dispatch_fire;
   logic dispatch_harq;
   logic copy_harq;
+  logic copy_refused;
 
-  function automatic logic is_harq_job(logic [3:0] opcode, logic harq_en);
-    return HARQ_EN && opcode == OP_DECODE && harq_en;
+  // a decode job with HARQ set that the build refuses as unsupported is no HARQ job
+  function automatic logic is_refused(logic harq_en, logic retry_en);
+    return harq_en && (!HARQ_EN || (retry_en && !RETRY_EN));
+  endfunction
+
+  function automatic logic is_harq_job(logic [3:0] opcode, logic harq_en, logic retry_en);
+    return opcode == OP_DECODE && harq_en && !is_refused(harq_en, retry_en);
   endfunction
 
   assign dispatch_fire = dispatch_valid && dispatch_ready;
-  assign dispatch_harq = is_harq_job(dispatch_opcode, dispatch_harq_en);
-  assign copy_harq = is_harq_job(copy_opcode, copy_harq_en);
+  assign dispatch_harq = is_harq_job(dispatch_opcode, dispatch_harq_en, dispatch_retry_en);
+  assign copy_harq = is_harq_job(copy_opcode, copy_harq_en, copy_retry_en);
+  assign copy_refused = copy_opcode == OP_DECODE && is_refused(copy_harq_en, copy_retry_en);
 
   // The completion unit commits a record one cycle before the registered request reaches the
   // data mover, so a hold ends at the commit or at the request, whichever comes first. The
@@ -67,6 +83,7 @@ module uln_harq_hold_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       harq_job <= '0;
+      refused <= '0;
       holding <= '0;
       aborted_holder <= '0;
       waiting <= '0;
@@ -86,6 +103,7 @@ module uln_harq_hold_chk
 
       if (copy_valid) begin
         harq_job[copy_slot] <= copy_harq;
+        refused[copy_slot] <= copy_refused;
         pid[copy_slot] <= copy_pid;
         open_slot[copy_slot] <= 1'b1;
         copied_before[copy_slot] <= open_slot & ~release_now;
@@ -144,6 +162,32 @@ module uln_harq_hold_chk
   a_harq_copy_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch_fire && dispatch_harq |-> earlier_of(dispatch_pid, dispatch_slot) == '0);
+
+  // A refused job neither waits for its process nor holds it, is never turned away as HARQ
+  // invalid, and its commit enters nothing in the table. A table entry appears two cycles after
+  // the commit that makes it.
+  logic [1:0] refused_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_commit <= '0;
+    end else begin
+      refused_commit <= {refused_commit[0], commit_valid && refused[commit_slot]};
+    end
+  end
+
+  for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_refused
+    a_refused_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_slot[s] && refused[s] |-> dispatch_allow[s] && !dispatch_reject[s]);
+    a_refused_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_slot[s] && refused[s] |-> !lock_holders[s]);
+  end
+
+  a_refused_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused_commit[1] |-> (entry_valid & ~$past(entry_valid)) == '0);
 
   // every commit the lock sees is followed by its record's request in the next cycle
   a_harq_commit_request :

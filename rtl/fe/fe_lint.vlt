@@ -1,4 +1,4 @@
 `verilator_config
 `include "lint.vlt"
-// the lock reads only the opcode and HARQ fields of a job arriving in a slot
+// the lock reads only the opcode, RETRY and HARQ fields of a job arriving in a slot
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/uln_harq_lock.sv" -match "*copy_job*"

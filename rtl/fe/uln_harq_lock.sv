@@ -3,6 +3,7 @@ module uln_harq_lock
 #(
     parameter int unsigned JOB_SLOTS = 8,
     parameter bit HARQ_EN = 1'b1,
+    parameter bit RETRY_EN = 1'b1,
     parameter int unsigned ENTRIES = HARQ_INVALID_ENTRIES
 ) (
     input logic clk,
@@ -45,7 +46,13 @@ module uln_harq_lock
 
   localparam logic [MAX_JOB_SLOTS-1:0] SLOT_MASK = MAX_JOB_SLOTS'((1 << JOB_SLOTS) - 1);
 
-  // jobs as the lock sees them; with HARQ_EN clear there are no HARQ jobs
+  // a job that the build refuses as unsupported is no HARQ job, so it never waits for, holds or
+  // enters its process
+  function automatic logic is_harq_job(uln_job_t job);
+    return HARQ_EN && (job.desc.opcode == OP_DECODE) && job.desc.harq_en
+        && (RETRY_EN || !job.desc.retry_en);
+  endfunction
+
   logic [MAX_JOB_SLOTS-1:0] slot_first;
   logic [MAX_JOB_SLOTS-1:0] slot_decoded;
   logic [HARQ_PID_W-1:0] slot_pid[MAX_JOB_SLOTS];
@@ -54,7 +61,7 @@ module uln_harq_lock
 
   always_comb begin
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      slot_harq[j] = HARQ_EN && (slot_job[j].desc.opcode == OP_DECODE) && slot_job[j].desc.harq_en;
+      slot_harq[j] = is_harq_job(slot_job[j]);
       slot_first[j] = slot_job[j].desc.harq_first;
       slot_pid[j] = slot_job[j].desc.harq_pid;
       slot_decoded[j] = slot_has_result[j] && !slot_killed[j]
@@ -62,7 +69,7 @@ module uln_harq_lock
     end
   end
 
-  assign copy_harq = HARQ_EN && (copy_job.desc.opcode == OP_DECODE) && copy_job.desc.harq_en;
+  assign copy_harq = is_harq_job(copy_job);
   assign copy_pid  = copy_job.desc.harq_pid;
 
   logic [MAX_JOB_SLOTS-1:0] owner;

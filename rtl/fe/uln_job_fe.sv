@@ -375,6 +375,7 @@ module uln_job_fe
   uln_harq_lock #(
       .JOB_SLOTS(JOB_SLOTS),
       .HARQ_EN  (HARQ_EN),
+      .RETRY_EN (RETRY_EN),
       .ENTRIES  (HARQ_INVALID_ENTRIES)
   ) u_harq_lock (
       .clk(clk),
