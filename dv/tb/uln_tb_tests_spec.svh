@@ -1531,14 +1531,14 @@
     end
     env.drain(400_000, "descriptors asking for a missing feature");
 
-    // the invalid-process check comes before the unsupported check
+    // the unsupported check comes before the invalid-process check
     if (env.harq_en && !env.retry_en) begin
       harq_vectors("harq.vec", 10, pair);
       harq_read_kill(pair[0], pid, "entering its process", job);
       env.wait_job(job, 200_000);
       job = harq_job(pair[1], 1, pid, "combining with RETRY on an invalid process");
       job.overrides["retry"] = 1;
-      harq_expect_invalid(job);
+      expect_unsupported(job);
       env.post(job);
       job = harq_job(pair[0], 2, pid, "first transmission with RETRY on an invalid process");
       job.overrides["retry"] = 1;
