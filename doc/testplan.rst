@@ -165,6 +165,10 @@ in the next cycle.
      - a HARQ job is dispatched only after every job of its process copied before it has committed its record
    * - ``a_harq_commit_request``
      - every commit that the lock sees is followed in the next cycle by the record request of the same slot
+   * - ``a_refused_allowed``, ``a_refused_not_held``
+     - a decode job with HARQ set that the build refuses as unsupported is never held back by the lock, never turned away as HARQ invalid and never an owner of its process
+   * - ``a_refused_no_entry``
+     - the commit of such a job adds no entry to the invalid-process table
 
 The VALID bit of PENDING_ABORT is taken from the register table (bit 15),
 because the header's ``ULN_ENTRY_VALID`` is bit 31, which only fits
@@ -766,7 +770,7 @@ bare build or the build without retry.
      - random traffic with the encoder and the combiner left out
    * - ``tb_random_noretry``
      - no retry 32
-     - The traffic and checks of ``tb_random_1`` with simulator seed 53 on ``stress_noretry.vec``. Every job with RETRY set must complete unsupported, or HARQ invalid when it is a combining job on a process in the invalid-process table, and is posted again with RETRY clear. The model decodes those without the retry, and 11 of them per copy hold a block that the shipped build retries, which must end after its first attempt. A refused HARQ job that is aborted enters its process. No record may have RETRY_USED set, and the run must reach unsupported, aborted, bus error and HARQ invalid.
+     - The traffic and checks of ``tb_random_1`` with simulator seed 53 on ``stress_noretry.vec``. Every job with RETRY set must complete unsupported, or aborted after a killed or pending abort, with HARQ_INVALID clear and no access to its buffers, and is posted again with RETRY clear. The model decodes those without the retry, and 11 of them per copy hold a block that the shipped build retries, which must end after its first attempt. In a HARQ chain each refused transmission is posted on the process between its twin and the twin's next transmission, which is posted once the refused job is in a slot. A refused job with a combining twin after it is aborted at once or soon after its copy into a slot. The twins must match the model, which combines them as if the refused job had not been posted, and the invalid-process table must hold only the processes of killed twins. The run must reach a combining twin behind a refused job killed in its slot and one behind a refused job aborted while pending. No record may have RETRY_USED set, and the run must reach unsupported, aborted, bus error and HARQ invalid.
      -
      - random traffic with the retry left out
    * - ``tb_encode_loop``
@@ -931,7 +935,7 @@ bare build or the build without retry.
      - build parameters in CAPABILITY, features left out
    * - ``tb_spec_build_noretry``
      - no retry 32
-     - The checks of ``tb_spec_build_bare`` for RETRY descriptors on the build without retry and with JOB_SLOTS 3, with Zc above ``LANES`` and OPCODE 3 as well. With process 130 in the invalid-process table, a combining job with RETRY on it completes HARQ invalid, a first transmission with RETRY on it and a combining job with RETRY on another process complete unsupported, and the table keeps 130. Then every job of ``lanes32.vec``.
+     - The checks of ``tb_spec_build_bare`` for RETRY descriptors on the build without retry and with JOB_SLOTS 3, with Zc above ``LANES`` and OPCODE 3 as well. With process 130 in the invalid-process table, a combining job and a first transmission with RETRY on it and a combining job with RETRY on another process complete unsupported with HARQ_INVALID clear, and the table keeps 130. Then every job of ``lanes32.vec``.
      -
      - retry left out, JOB_SLOTS below 8
 

@@ -54,6 +54,11 @@ class Build:
         return ((job.op == 2 and not self.encoder) or (bool(job.harq) and not self.harq)
                 or (bool(job.retry) and not self.retry))
 
+    def harq_job(self, job):
+        """A decode job with HARQ set that the build does not refuse. Only such a job reads or
+        writes its soft buffer, holds its process and enters it in the invalid-process table."""
+        return job.op == 1 and bool(job.harq) and not self.unsupported(job)
+
 
 # the shipped default build and the two option builds of the top-level testbench
 BUILDS = {"full": Build(), "bare": Build(encoder=False, harq=False), "noretry": Build(retry=False)}

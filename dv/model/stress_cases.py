@@ -11,9 +11,6 @@ LANES = 32
 # harq_first of each transmission in a chain on one process
 CHAIN_SHAPES = ((1, 0), (1, 0, 0), (1, 0, 1, 0))
 
-# process numbers of the chains sent again without RETRY
-TWIN_PID_OFFSET = 100
-
 FILES = {"full": "stress.vec", "bare": "stress_bare.vec", "noretry": "stress_noretry.vec"}
 
 
@@ -47,16 +44,17 @@ def build_chains(vs, name, count, salt0, build):
             llr, _ = gen.channel_llrs(vs, member, snr, salt0 + 1000 + 10 * chain + step, payload)
             members.append((member, llr))
 
-        if not build.unsupported(base):
+        if build.harq_job(base):
             for member, llr in members:
                 gen.harq_decode(vs, name, member, llr, store)
             continue
+
+        # A refused job never touches its process, so each one follows its twin on the same
+        # process and the twins combine as if it had never been posted.
         for member, llr in members:
+            if twin(base, build) is not None:
+                gen.harq_decode(vs, name, twin(member, build), llr, store)
             vs.refused(name, member, llr)
-        if twin(base, build) is not None:
-            for member, llr in members:
-                again = dataclasses.replace(twin(member, build), harq_pid=member.harq_pid + TWIN_PID_OFFSET)
-                gen.harq_decode(vs, name, again, llr, store)
 
 
 def build_plain(vs, name, count, salt0, build):

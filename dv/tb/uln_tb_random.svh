@@ -38,6 +38,22 @@ class uln_tb_random_item;
     return job.value("harq_first") != 0;
   endfunction
 
+  // the model refuses the job as unsupported in this build
+  function bit refused();
+    return job.vec.expected["status"] == int'(hdr("ULN_ST_UNSUPPORTED"));
+  endfunction
+
+  // latest record address of the transmissions before this one, back to the last that the build
+  // does not refuse, because a refused job does not wait for the one before it
+  function longint unsigned earlier_end();
+    longint unsigned latest = 0;
+    for (uln_tb_random_item prior = earlier; prior != null; prior = prior.earlier) begin
+      if (prior.job.record_request > latest) latest = prior.job.record_request;
+      if (!prior.refused()) break;
+    end
+    return latest;
+  endfunction
+
   function longint unsigned harq_hi();
     return job.harq_addr + longint'(job.vec.c) * job.vec.soft_stride();
   endfunction
@@ -112,9 +128,9 @@ class uln_tb_random_board;
     return $sformatf("0x%02h", status);
   endfunction
 
-  // a decode job with HARQ set in a build with the combiner
+  // a decode job with HARQ set that the build does not refuse, in a build with the combiner
   function bit harq_job(uln_tb_random_item item);
-    return item.harq() && env.harq_en;
+    return item.harq() && env.harq_en && !item.refused();
   endfunction
 
   // 1 when the transmissions before this one on its process leave the process invalid, 0 when
@@ -124,13 +140,9 @@ class uln_tb_random_board;
     int bus_error = int'(hdr("ULN_ST_BUS_ERROR"));
     int invalid = int'(hdr("ULN_ST_HARQ_INVALID"));
     for (uln_tb_random_item earlier = item.earlier; earlier != null; earlier = earlier.earlier) begin
+      // a refused job leaves its process as it found it, whatever became of it
+      if (earlier.refused()) continue;
       if (!earlier.landed) return 2;
-
-      // Whether a job that the build refuses holds its process is not specified, so a later job
-      // posted while it sat in its slot may be checked before its kill enters the process.
-      if (earlier.job.no_data && earlier.overlap && earlier.status == aborted &&
-          earlier.outcome == int'(hdr("ULN_ABORT_KILLED")))
-        return 2;
       if (earlier.status == aborted || earlier.status == bus_error || earlier.status == invalid)
         return 1;
       if (earlier.first()) return 0;
@@ -160,7 +172,7 @@ class uln_tb_random_board;
     if (item.rule != null) item.rule.count = 0;
     if (combining) chain = chain_invalid(item);
 
-    // the invalid-process check comes before the unsupported check
+    // a refused job is no HARQ job and never meets the invalid-process check
     if (chain != 1) allowed.push_back(item.error_hit ? bus_error : model);
     if (chain != 0 || (combining && invalid_table.exists(pid))) allowed.push_back(invalid);
     if (item.abort_requested) allowed.push_back(aborted);

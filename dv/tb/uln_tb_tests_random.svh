@@ -4,6 +4,9 @@
   int unsigned random_errors;
   int unsigned random_errors_hit;
   int unsigned random_overlaps;
+  int unsigned random_refused_ahead;
+  int unsigned random_behind_refused[int];
+  int unsigned random_behind_refused_open;
   int abort_threads;
   int abort_pct = 22;
   int error_pct = 14;
@@ -148,6 +151,15 @@
         while (job.in_region.reads == 0 && !job.done && env.cycle() - start < 400_000)
           env.wait_cycles(2);
         env.wait_cycles(item.abort_delay % 400);
+      end
+      "copied": begin
+        bit [31:0] seq;
+        bit copied = 0;
+        while (!copied && !job.done && env.cycle() - start < 400_000) begin
+          env.read_ring(job.queue_id, "ULN_RING_SEQ", seq);
+          copied = 16'(seq[15:0] - 16'(job.seq) - 16'd1) < 16'h8000;
+        end
+        env.wait_cycles(item.abort_delay);
       end
       "writeback": begin
         bit seen = 0;
@@ -347,6 +359,14 @@
       env.check(env.field(job, "retry_used") == 0, $sformatf(
                 "%s: RETRY_USED set in a build without retry", who));
 
+    // a combining job behind a refused job that an abort killed or found pending, and whether it
+    // was posted before that job's record
+    if (board.harq_job(item) && !item.first() && item.earlier != null && item.earlier.refused() &&
+        item.earlier.abort_requested && item.earlier.job.status == aborted) begin
+      random_behind_refused[item.earlier.outcome]++;
+      if (job.post_cycle < item.earlier.job.record_request) random_behind_refused_open++;
+    end
+
     // jobs that must not move data
     no_data = job.no_data || job.status == int'(hdr("ULN_ST_HARQ_INVALID")) ||
         (item.abort_requested && item.outcome == int'(hdr("ULN_ABORT_PENDING")));
@@ -378,7 +398,7 @@
     // job's when that comes later, until the next transmission on the process is posted. A job
     // that moved no data sees nothing there at all.
     if (item.harq() && env.harq_en) begin
-      longint unsigned earlier_end = item.earlier != null ? item.earlier.job.record_request : 0;
+      longint unsigned earlier_end = item.earlier_end();
       longint unsigned window_start = job.record_request > earlier_end ? job.record_request :
           earlier_end;
       string seen;
@@ -391,9 +411,15 @@
                 "%s: HARQ %s after its record address in cycle %0d", who, seen, job.record_request
                 ));
       if (no_data) begin
+        // a refused job does not hold its process, so the next transmission may reach the buffer
+        // once it is posted
         window_start = job.post_cycle > earlier_end ? job.post_cycle : earlier_end;
+        window_end = job.record_request;
+        if (item.refused() && item.later != null && item.later.job.posted &&
+            item.later.job.post_cycle < window_end)
+          window_end = item.later.job.post_cycle;
         seen = burst_in(env.harq_mem.bursts, job.harq_addr, item.harq_hi(), window_start,
-                        job.record_request);
+                        window_end);
         env.check(seen == "", $sformatf("%s: completed with 0x%02h after a HARQ %s", who,
                                         job.status, seen));
       end
@@ -542,7 +568,10 @@
         if (!random_usable(vec, random_refused)) continue;
         if (pass == 0 && vec.get("harq") == 0) random_spare.push_back(vec);
         item = random_item(vec);
-        if (vec.get("harq") != 0 && vec.get("harq_first") == 0) begin
+
+        // a refused job on the process of the one before it joins that chain
+        if (vec.get("harq") != 0 && (vec.get("harq_first") == 0 || (item.refused() &&
+            last != null && last.job.vec.get("harq_pid") == vec.get("harq_pid")))) begin
           if (last == null || last.job.vec.get("harq_pid") != vec.get("harq_pid"))
             $fatal(1, "FAIL: %s: %s follows no transmission on its process", stress, vec.source);
           last.later   = item;
@@ -568,15 +597,27 @@
         while (item != null) begin
           uln_tb_random_item earlier = item.earlier;
           if (random_fate(item, harq_fates)) harq_fates++;
+
+          // A refused job ahead of a combining job on its process is aborted while it is posted
+          // or soon after its copy into a slot, so that the abort finds it pending, in its slot or
+          // finished.
+          if (item.refused() && item.later != null && board.harq_job(item.later) &&
+              !item.later.first()) begin
+            item.abort_when  = $urandom % 3 == 0 ? "queued" : "copied";
+            item.abort_delay = $urandom % 16;
+            random_refused_ahead++;
+          end
           if (item.abort_when != "") planned_aborts++;
           if (item.error_on != "") planned_errors++;
           if (item.chain >= 0) item.job.overrides["harq_pid"] = item.chain;
 
           // An error rule on the soft buffer is told apart from the other job's bursts only when
           // the two do not overlap. A job killed while it waits completes ahead of the holder, so
-          // a third transmission would combine with a buffer the model does not describe.
+          // a third transmission would combine with a buffer the model does not describe. A
+          // combining job after a refused one always overlaps it.
           if (earlier != null && earlier.error_on.substr(0, 3) != "harq" &&
-              item.error_on.substr(0, 3) != "harq" && $urandom % 2 == 1 &&
+              item.error_on.substr(0, 3) != "harq" &&
+              ((board.harq_job(item) && earlier.refused()) || $urandom % 2 == 1) &&
               (item.later == null || (item.abort_when == "" && item.error_on == ""))) begin
             uln_tb_vec copy = new(earlier.job.vec.index);
 
@@ -604,6 +645,13 @@
               "ULN_ST_HARQ_INVALID")))), "the run did not reach aborted, bus error and HARQ invalid");
     env.check(random_refused == 0 || board.status_count.exists(int'(hdr("ULN_ST_UNSUPPORTED"))),
               "no job completed unsupported, although the build refuses some");
+    if (random_refused_ahead != 0) begin
+      $display("random: %0d refused jobs ahead of a combining job, those behind an aborted one by abort outcome %p, %0d of them posted before its record",
+               random_refused_ahead, random_behind_refused, random_behind_refused_open);
+      env.check(random_behind_refused.exists(int'(hdr("ULN_ABORT_KILLED"))) &&
+                random_behind_refused.exists(int'(hdr("ULN_ABORT_PENDING"))),
+                "the run did not reach a combining job behind a refused job killed in its slot and one behind a refused job aborted while pending");
+    end
     random_left_out();
   endfunction
 
