@@ -134,7 +134,6 @@ The coverage, mutant, proof and test figures are those of that
 - The top without its cores is larger than either core. Combining 64 lanes per beat in the HARQ pass and realigning read data once on the shared R channel would shrink it, and neither is done.
 - The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384.
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
-- The interface specification does not say whether a HARQ job refused as unsupported holds its process, so `tb_random_noretry` accepts unsupported or HARQ invalid for a combining job posted behind such a job that was killed in its slot.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_design_probe.sv`, because the ports do not show what they check.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
