@@ -224,7 +224,7 @@ defaults.
      - JOB_SLOTS 2, 2 table entries, 2-bit process numbers, ``RETRY_EN`` 0
      - abc pdr
      - unbounded
-     - proved in 26 s
+     - proved in 19 to 26 s
      - ``a_refused_allowed``, ``a_refused_not_held`` and
        ``a_refused_no_entry`` in ``rtl/chk/uln_harq_hold_chk.sv``
 

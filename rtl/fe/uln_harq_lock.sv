@@ -48,9 +48,8 @@ module uln_harq_lock
 
   // a job that the build refuses as unsupported is no HARQ job, so it never waits for, holds or
   // enters its process
-  function automatic logic is_harq_job(uln_job_t job);
-    return HARQ_EN && (job.desc.opcode == OP_DECODE) && job.desc.harq_en
-        && (RETRY_EN || !job.desc.retry_en);
+  function automatic logic is_harq_job(logic [3:0] opcode, logic harq_en, logic retry_en);
+    return HARQ_EN && (opcode == OP_DECODE) && harq_en && (RETRY_EN || !retry_en);
   endfunction
 
   logic [MAX_JOB_SLOTS-1:0] slot_first;
@@ -61,7 +60,8 @@ module uln_harq_lock
 
   always_comb begin
     for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
-      slot_harq[j] = is_harq_job(slot_job[j]);
+      slot_harq[j] = is_harq_job(slot_job[j].desc.opcode, slot_job[j].desc.harq_en,
+                                 slot_job[j].desc.retry_en);
       slot_first[j] = slot_job[j].desc.harq_first;
       slot_pid[j] = slot_job[j].desc.harq_pid;
       slot_decoded[j] = slot_has_result[j] && !slot_killed[j]
@@ -69,7 +69,8 @@ module uln_harq_lock
     end
   end
 
-  assign copy_harq = is_harq_job(copy_job);
+  assign copy_harq = is_harq_job(copy_job.desc.opcode, copy_job.desc.harq_en,
+                                 copy_job.desc.retry_en);
   assign copy_pid  = copy_job.desc.harq_pid;
 
   logic [MAX_JOB_SLOTS-1:0] owner;
