@@ -136,7 +136,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # takes a lane count, so that a bench only Verilator accepts fails lint. lint-dma and lint-fe read
 # the data mover and front end benches.
 LINT_TB_top = -I$(TB_DIR) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(filter %.sv,$(TB_SOURCES)) \
-	$(TB_AXI_CHK_FILES) --top uln_tb_top $(TB_PARAMS) -GLANES=32
+	--top uln_tb_top $(TB_PARAMS) -GLANES=32
 LINT_TB_chan_mem = $(addprefix -f ,$(CHAN_MEM_LISTS)) $(CHAN_MEM_BENCH) --top tb_chan_mem
 LINT_TB_core = $(addprefix -f ,$(CORE_LISTS)) -f rtl/chk/datapath_chk.f $(CORE_TB) --top tb_core -GLANES=32
 $(foreach unit,shifter cnu chan,$(eval LINT_TB_datapath_$(unit) = $(addprefix -f ,$(DATAPATH_LISTS)) \

@@ -8,11 +8,6 @@ TB_DEPS = $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c include/*.h rt
 # design checkers whose bind targets are part of the top file list
 TB_CHECKERS ?= $(wildcard rtl/chk/*_chk.f)
 
-# the design's AXI checker is bound on the top ports too, compiled once
-TB_DESIGN_AXI_CHK := $(wildcard rtl/chk/uln_axi_chk.sv)
-TB_AXI_CHK_FILES := $(if $(TB_DESIGN_AXI_CHK),$(if $(shell grep -ls uln_axi_chk.sv $(TB_CHECKERS) \
-	/dev/null),,$(TB_DESIGN_AXI_CHK)) $(TB_DIR)/uln_tb_axi_chk_bind.sv)
-
 # the shipped default build; the bare build leaves the encoder and the HARQ combiner out
 TB_PARAMS ?= -GJOB_SLOTS=8 -GENCODER_EN=1 -GHARQ_EN=1 -GRETRY_EN=1
 TB_BARE_PARAMS := -GJOB_SLOTS=8 -GENCODER_EN=0 -GHARQ_EN=0 -GRETRY_EN=1
@@ -56,7 +51,7 @@ define tb_build
 	@mkdir -p $(dir $@)
 	env -u MAKEFLAGS $(VERILATOR) $(VFLAGS) $(dir $@) --build-jobs $(2) --output-groups $(3) \
 		-I$(TB_DIR) -CFLAGS -I$(CURDIR)/include $(TB_OPT_FLAGS) $(TB_DIR)/uln_tb.vlt \
-		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) $(TB_AXI_CHK_FILES) \
+		rtl/lint.vlt $(wildcard rtl/*/*.vlt) -f rtl/uln_top.f $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) \
 		--top-module uln_tb_top $(TB_PARAMS) -GLANES=$(1) $(TB_COVERAGE_FLAGS) > $(dir $@)build.log 2>&1 \
 		|| { tail -n 40 $(dir $@)build.log; exit 1; }
 endef
