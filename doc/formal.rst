@@ -9,8 +9,10 @@ the job front end, and the APP scoreboard of the decoder core. Each harness
 in ``formal/`` instantiates the RTL, drives the unit's inputs as free
 variables, constrains them with immediate assumptions and checks immediate
 assertions. Yosys reads the harnesses and the RTL through ``read_slang``.
-Every property also exists as concurrent SVA in a checker that Verilator
-runs in the unit tests.
+Every property also exists as concurrent SVA in a checker, and Verilator
+runs the checkers in the unit tests, except the front-end checker
+``formal/uln_formal_fe_jobs_chk.sv`` and the issue checker
+``formal/uln_formal_core_issue_chk.sv``, which no simulation build binds.
 
 A proof labelled unbounded holds in every reachable state. A bounded proof
 holds for every trace of the stated number of cycles from reset.
@@ -19,11 +21,11 @@ Results
 -------
 
 Every row is checked by ``make formal``, which writes the verdict and
-wall-clock time of each task to its ``.result`` file. The times in the
-table come from one such run. They are not renewed with every change of
-the RTL and grow with the machine's load, so they give the order of each
-proof's run time only. Sizes not listed are the module
-defaults.
+wall-clock time of each task to its ``.result`` file. The times of the
+front-end rows come from runs of their own tasks, two at a time, and the
+other times from one ``make formal`` run. They are not renewed with every
+change of the RTL and grow with the machine's load, so they give the order of
+each proof's run time only. Sizes not listed are the module defaults.
 
 .. list-table::
    :header-rows: 1
@@ -118,25 +120,25 @@ defaults.
        ``formal/uln_formal_core_issue_chk.sv``
    * - CONS and SEQ of a ring advance exactly once per descriptor copied into
        a slot
-     - ``uln_ring_fetch``, ``uln_job_table``, ``uln_queue_arb``, proof ``formal_fe_cons``
+     - ``uln_job_fe`` (arbiter, ring fetch and job table), proof ``formal_fe_cons``
      - JOB_SLOTS 2, two rings of 2 or 3 entries
      - abc pdr
      - unbounded
-     - proved in 15 s
+     - proved in 12 s
      - ``a_cons_per_copy`` in ``formal/uln_formal_fe_jobs_chk.sv``
    * - A descriptor is copied only into a slot that holds no job
      - as above, proof ``formal_fe_slot``
      - as above
      - abc pdr
      - unbounded
-     - proved in 53 s
+     - proved in 131 s
      - ``a_copy_into_free_slot``
    * - A descriptor is copied only while its ring holds a posted entry
      - as above, proof ``formal_fe_posted``
      - as above
      - smtbmc yices
      - 24 cycles
-     - holds to 24 cycles, 531 s
+     - holds to 24 cycles, 296 s
      - ``a_copy_posted``
    * - The descriptor copied as entry i of ring q is the one read from that
        entry
@@ -144,7 +146,7 @@ defaults.
      - as above
      - smtbmc yices
      - 20 cycles
-     - holds to 20 cycles, 97 s
+     - holds to 20 cycles, 59 s
      - ``a_copy_entry``
    * - A slot is reserved only from the free list, at most once in three
        cycles, and is copied into or given back only by its own fetch
@@ -152,16 +154,16 @@ defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 49 s
+     - proved in 284 s
      - ``a_reserve_free`` and ``a_fetch_reserved``
    * - Every job in a slot gets one completion record, committed outside an
        abort decision, and its slot is freed only by that record's write
        response, in issue order
-     - ``uln_job_table``, ``uln_completion``, proof ``formal_fe_owner``
+     - ``uln_job_fe`` (job table and completion writer), proof ``formal_fe_owner``
      - JOB_SLOTS 2, completion ring of 2 or 3 records
      - abc pdr
      - unbounded
-     - proved in 20 s
+     - proved in 24 s
      - ``a_record_owner`` and ``a_free_in_order``
    * - CPL_PROD advances exactly once per successful record write response,
        and each record goes to the next ring entry and never over one that
@@ -170,7 +172,7 @@ defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 14 s
+     - proved in 17 s
      - ``a_prod_per_response``, ``a_record_address`` and ``a_record_room``
    * - A record names the queue, ring index and sequence number of the job in
        its slot
@@ -178,7 +180,7 @@ defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 206 s
+     - proved in 102 s
      - ``a_record_names_job``
    * - A record that is due is committed within 4 cycles while the ring has
        room, the write engine is ready and no abort is being decided
@@ -186,7 +188,7 @@ defaults.
      - as above
      - smtbmc yices
      - 28 cycles
-     - holds to 28 cycles, 80 s
+     - holds to 28 cycles, 60 s
      - ``a_record_progress``
    * - A HARQ process is never combined by two jobs at once, no combining
        job is dispatched on a process in the invalid-process table, and no
@@ -260,24 +262,33 @@ columns with a read in flight and never deliver a write after the flush for a
 read issued before it. ``a_pending_write`` and ``a_clean_scoreboard`` in
 ``rtl/chk/uln_core_chk.sv`` check these conditions in simulation.
 
-The front end is proved in two parts that share ``uln_job_table``.
-``uln_formal_fe_fetch`` contains the arbiter, the ring fetch and the job
-table, and abstracts the completion writer. ``uln_formal_fe_records``
-contains the job table and the completion writer, and abstracts the fetch.
-Each part assumes of the other what the other proves (the hand-off
-and record-owner rows above). Neither part's outputs depend on the other's
-outputs in the same cycle, so the two proofs together cover the joined
-units. In both parts the read and write engines answer only requests that
-are outstanding, in order. Software posts one descriptor at a time into a
-ring that is not full, holds PROD at zero while the ring is disabled, and
-consumes records only up to CPL_PROD. Ring sizes and the completion ring
-size are fixed for the whole trace. A job returns from the pipeline only
-after it was dispatched, and an abort is written only while no other abort is
-being decided. A record is due when its job has come back from the pipeline,
-or was killed before the pipeline took it, and its slot is not busy. The
-fetch harness returns each descriptor with its read address in the TAG field
-and zero elsewhere, which lets the entry check follow the data. The
-simulation twin pairs each read response with its request address instead.
+The front end is proved in two parts that share ``uln_job_table``. Both
+harnesses instantiate ``uln_job_fe``, and the proof script cuts units out of
+it with ``connect -set``, which drives their output nets from the harness nets
+of the same names. ``uln_formal_fe_fetch`` keeps the arbiter, the ring fetch
+and the job table, and stands in for the completion writer.
+``uln_formal_fe_records`` keeps the job table and the completion writer, and
+stands in for the fetch. Both stand in for the register file and for a HARQ
+lock that holds no job, so the HARQ rules are left to ``formal_harq_lock``.
+The wiring between the kept units is therefore that of ``uln_job_fe``. After
+the cut, each script fails when a cell of a cut unit is left in the model,
+which happens when ``uln_job_fe`` routes an output of a cut unit that the
+script does not list into the checked logic. The bookkeeping that the
+assertions compare with is in ``formal/uln_formal_fe_model.sv``, which the two
+harnesses and the front-end checker share. Each part assumes of the other what
+the other proves (the hand-off and record-owner rows above). Neither part's
+outputs depend on the other's outputs in the same cycle, so the two proofs
+together cover the joined units. In both parts the read and write engines
+answer only requests that are outstanding, in order. Software posts one
+descriptor at a time into a ring that is not full, holds PROD at zero while
+the ring is disabled, and consumes records only up to CPL_PROD. Ring sizes and
+the completion ring size are fixed for the whole trace. A job returns from the
+pipeline only after it was dispatched, and an abort is written only while no
+other abort is being decided. A record is due when its job has come back from
+the pipeline, or was killed before the pipeline took it, and its slot is not
+busy. The fetch harness returns each descriptor with its read address in the
+TAG field and zero elsewhere, which lets the entry check follow the data. The
+concurrent checker pairs each read response with its request address instead.
 
 Each proof has been run once against a copy of the RTL with one fault
 seeded in the checked logic, and failed there. No make target repeats these
@@ -287,14 +298,6 @@ saturating combine, and on ``sat_add_soft`` clamping negative sums at
 as magnitude 0. On a clip that lets 32 through and on a negative LLR built
 from a magnitude with its top bit set, it ends as a failed induction at
 depth 4 and fails with a trace at depth 8.
-
-The two front-end harnesses repeat the submodule wiring of ``uln_job_fe``
-(arbiter, ring fetch, job table and completion writer) instead of
-instantiating it, so a wiring change in ``uln_job_fe`` is not seen by the
-proofs until the harness is changed to match. A harness around
-``uln_job_fe`` itself would have to drive the register file through
-AXI-Lite and would also contain the interrupt logic. It has not been built,
-and whether pdr closes on it within the proof time is not known.
 
 Descriptor fetch after an error response
 ----------------------------------------
@@ -323,14 +326,25 @@ except ``formal_fe_content``, ``formal_fe_posted``,
 ``formal_harq_lock_hold`` is also a test of ``make test`` with a limit of
 two minutes a task, run as ``make run-formal_cnu_min`` for example. Those
 five run under the ``formal`` target only, with a limit of 30 minutes a
-task, because their run times pass two minutes. ``formal_harq_lock`` is a
-test with a limit of 30 minutes, as explained below. A limit is processor
+task, because their run times pass two minutes. ``formal_harq_lock``,
+``formal_fe_slot`` and ``formal_fe_handoff`` are tests with a limit of 30
+minutes, as explained below. A limit is processor
 time of each solver process, and a task also stops after four times its
 limit in wall-clock time, but not before an hour. The wall-clock margin is
 that wide because a solver gets about a quarter of a processor while the
 whole CI command runs on 8 processors. Results and logs go to ``$(BUILD)/formal/``, one
 verdict line a task in its ``.result`` file, and the trace of a failed proof
 is written to its folder as a VCD file.
+
+Front-end run time
+------------------
+
+``formal_fe_slot`` and ``formal_fe_handoff`` run pdr on the fetch part of
+``uln_job_fe``. Their run times depend on the order in which the flip-flops
+reach pdr, and that order changes with the names of nets in the harness. On
+models of the same size that differed only in such names, the slot check took
+from 34 s to 172 s and the hand-off check from 57 s to 284 s, so both tests
+have the 30-minute limit of the long proofs.
 
 HARQ lock run time
 ------------------

@@ -1,34 +1,76 @@
 [tasks]
-cons
-slot
-handoff
+cons prove
+slot prove
+handoff prove
+posted bmc
+entry bmc
 
 [options]
-mode prove
-aigsmt none
+prove: mode prove
+prove: aigsmt none
+bmc: mode bmc
+entry: depth 20
+posted: depth 24
 
 [engines]
 # sby already passes -l to pdr, so a second -l switches the anytime schedule off again,
 # because it makes run times vary by an order of magnitude from one run to the next
-abc pdr -l
+prove: abc pdr -l
+bmc: smtbmc yices
 
 [script]
-cons: read_slang -G CHECKS=1 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
-slot: read_slang -G CHECKS=2 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
-handoff: read_slang -G CHECKS=16 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_formal_fe_fetch.sv
+cons: read_slang -G CHECKS=1 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_fetch.sv
+slot: read_slang -G CHECKS=2 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_fetch.sv
+posted: read_slang -G CHECKS=4 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_fetch.sv
+entry: read_slang -G CHECKS=8 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_fetch.sv
+handoff: read_slang -G CHECKS=16 --top uln_formal_fe_fetch uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_fetch.sv
+# the register file, the completion writer and the HARQ lock give way to the harness nets of the
+# same names
+connect -set u_fe.ctrl_enable ctrl_enable
+connect -set u_fe.ctrl_quiesce ctrl_quiesce
+connect -set u_fe.arb_strict arb_strict
+connect -set u_fe.arb_weight arb_weight
+connect -set u_fe.ring_base ring_base
+connect -set u_fe.ring_size ring_size
+connect -set u_fe.ring_prod ring_prod
+connect -set u_fe.ring_enable ring_enable
+connect -set u_fe.ring_enable_rise ring_enable_rise
+connect -set u_fe.fetch_error_clear fetch_error_clear
+connect -set u_fe.abort_valid abort_valid
+connect -set u_fe.abort_queue abort_queue
+connect -set u_fe.abort_seq abort_seq
+connect -set u_fe.commit_valid commit_valid
+connect -set u_fe.commit_slot commit_slot
+connect -set u_fe.free_valid free_valid
+connect -set u_fe.free_slot_done free_slot_done
+connect -set u_fe.dispatch_allow dispatch_allow
+connect -set u_fe.dispatch_reject dispatch_reject
 prep -top uln_formal_fe_fetch
 # the slot and ring arrays are written in loops and come out as memories with many
 # write ports, so they are mapped to flip-flops here, before the model is built
 memory_map -formal
-opt -keepdc -fast
+prove: opt -keepdc -fast
+# no cell of the units cut out may remain in the model
+select -assert-none t:* a:src=*uln_regs.sv:* %i
+select -assert-none t:* a:src=*uln_completion.sv:* %i
+select -assert-none t:* a:src=*uln_harq_lock.sv:* %i
+select -assert-none t:* a:src=*uln_irq_coalesce.sv:* %i
 
 [files]
 rtl/uln_pkg.sv
 rtl/if/uln_dma_rd_if.sv
+rtl/if/uln_dma_wr_if.sv
 rtl/if/uln_job_if.sv
 rtl/if/uln_job_done_if.sv
 rtl/lib/uln_fifo.sv
+rtl/fe/uln_regs.sv
 rtl/fe/uln_queue_arb.sv
 rtl/fe/uln_ring_fetch.sv
 rtl/fe/uln_job_table.sv
+rtl/fe/uln_harq_lock.sv
+rtl/fe/uln_completion.sv
+rtl/fe/uln_irq_coalesce.sv
+rtl/fe/uln_job_fe.sv
+formal/uln_formal_pkg.sv
+formal/uln_formal_fe_model.sv
 formal/uln_formal_fe_fetch.sv

@@ -20,9 +20,9 @@ FORMAL_SBY_fe_cons := fe_fetch
 FORMAL_TASKS_fe_cons := cons
 FORMAL_SBY_fe_slot := fe_fetch
 FORMAL_TASKS_fe_slot := slot
-FORMAL_SBY_fe_posted := fe_fetch_bounded
+FORMAL_SBY_fe_posted := fe_fetch
 FORMAL_TASKS_fe_posted := posted
-FORMAL_SBY_fe_entry := fe_fetch_bounded
+FORMAL_SBY_fe_entry := fe_fetch
 FORMAL_TASKS_fe_entry := entry
 FORMAL_SBY_fe_handoff := fe_fetch
 FORMAL_TASKS_fe_handoff := handoff
@@ -32,8 +32,8 @@ FORMAL_SBY_fe_ring := fe_records
 FORMAL_TASKS_fe_ring := ring
 FORMAL_SBY_fe_content := fe_records
 FORMAL_TASKS_fe_content := content
-FORMAL_SBY_fe_progress := fe_progress
-FORMAL_TASKS_fe_progress := bmc
+FORMAL_SBY_fe_progress := fe_records
+FORMAL_TASKS_fe_progress := progress
 FORMAL_SBY_harq_lock := harq_lock
 FORMAL_TASKS_harq_lock := prove
 FORMAL_SBY_harq_lock_order := harq_lock
@@ -63,6 +63,10 @@ $(foreach proof,$(FORMAL_ONLY),$(eval FORMAL_LIMIT_$(proof) := $(FORMAL_LONG_LIM
 # pdr on the lock model took from half a minute alone to 13 minutes on a loaded machine, with
 # identical runs an order of magnitude apart, so its test gets the long limit
 FORMAL_LIMIT_harq_lock := $(FORMAL_LONG_LIMIT)
+# pdr on the slot and hand-off checks took from half a minute to three and to nearly five minutes
+# on models that differed only in the names of harness nets, so their tests get the long limit too
+FORMAL_LIMIT_fe_slot := $(FORMAL_LONG_LIMIT)
+FORMAL_LIMIT_fe_handoff := $(FORMAL_LONG_LIMIT)
 
 TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 

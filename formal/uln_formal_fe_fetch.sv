@@ -1,5 +1,6 @@
 module uln_formal_fe_fetch
   import uln_pkg::*;
+  import uln_formal_pkg::*;
 #(
     parameter int unsigned JOB_SLOTS = 2,
     parameter int unsigned QUEUES_USED = 2,
@@ -42,8 +43,6 @@ module uln_formal_fe_fetch
 
   localparam int unsigned RING_BASE_LSB = 16;
   localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned FIFO_PTR_W = 2;
-  localparam int unsigned COUNT_W = 3;
 
   // ring sizes take an arbitrary initial value and keep it
   logic [RING_IDX_W-1:0] ring_size_const[NUM_QUEUES];
@@ -57,45 +56,15 @@ module uln_formal_fe_fetch
   logic [RING_IDX_W-1:0] ring_prod[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] ring_enable;
   logic [NUM_QUEUES-1:0] ring_enable_rise;
-  logic [RING_IDX_W-1:0] ring_cons[NUM_QUEUES];
-  logic [SEQ_W-1:0] ring_seq[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] fetch_error;
-  logic [NUM_QUEUES-1:0] arb_request;
-  logic grant_valid;
-  logic [QUEUE_W-1:0] grant_queue;
-  logic grant_take;
-
-  logic slot_available;
-  logic [SLOT_W-1:0] free_slot;
-  logic reserve_valid;
-  logic [SLOT_W-1:0] reserve_slot;
-  logic fetch_start;
-  logic [SLOT_W-1:0] fetch_start_slot;
-  logic copy_valid;
-  logic [SLOT_W-1:0] copy_slot;
-  uln_job_t copy_job;
-  logic release_valid;
-  logic [SLOT_W-1:0] release_slot;
-  logic slots_empty;
-
-  logic abort_busy;
-  logic abort_done;
-  logic [1:0] abort_status;
-  logic [PENDING_ABORTS-1:0] pending_valid;
-  logic [QUEUE_W-1:0] pending_queue[PENDING_ABORTS];
-  logic [SEQ_W-1:0] pending_seq[PENDING_ABORTS];
-
-  uln_job_t slot_job[MAX_JOB_SLOTS];
-  logic [MAX_JOB_SLOTS-1:0] kill;
-  logic [MAX_JOB_SLOTS-1:0] cpl_candidate;
-  logic [MAX_JOB_SLOTS-1:0] slot_killed;
-  logic [MAX_JOB_SLOTS-1:0] slot_bus_killed;
-  logic [MAX_JOB_SLOTS-1:0] slot_has_result;
-  uln_job_result_t slot_result[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] dispatch_allow;
+  logic [MAX_JOB_SLOTS-1:0] dispatch_reject;
 
   uln_dma_rd_if fetch_rd ();
+  uln_dma_wr_if cpl_wr ();
   uln_job_if dispatch ();
   uln_job_done_if done ();
+  uln_job_t slot_job[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] kill;
 
   // engine and pipeline are free inputs
   assign fetch_rd.req_ready = fetch_req_ready;
@@ -107,101 +76,85 @@ module uln_formal_fe_fetch
   assign done.valid = done_valid;
   assign done.slot = done_slot;
   assign done.result = done_result;
+  assign cpl_wr.req_ready = 1'b0;
+  assign cpl_wr.dat_ready = 1'b0;
+  assign cpl_wr.done_valid = 1'b0;
+  assign cpl_wr.done_error = 1'b0;
 
-  uln_queue_arb u_queue_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(arb_request),
-      .strict(arb_strict),
-      .weight(arb_weight),
-      .grant_valid(grant_valid),
-      .grant_queue(grant_queue),
-      .grant_take(grant_take)
-  );
+  // HARQ lock holding no job
+  assign dispatch_allow = '1;
+  assign dispatch_reject = '0;
 
-  uln_ring_fetch u_ring_fetch (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ctrl_enable(ctrl_enable),
-      .ctrl_quiesce(ctrl_quiesce),
-      .ring_base(ring_base),
-      .ring_size(ring_size),
-      .ring_prod(ring_prod),
-      .ring_enable(ring_enable),
-      .ring_enable_rise(ring_enable_rise),
-      .fetch_error_clear(fetch_error_clear),
-      .ring_cons(ring_cons),
-      .ring_seq(ring_seq),
-      .fetch_error(fetch_error),
-      .arb_request(arb_request),
-      .grant_valid(grant_valid),
-      .grant_queue(grant_queue),
-      .grant_take(grant_take),
-      .slot_available(slot_available),
-      .free_slot(free_slot),
-      .reserve_valid(reserve_valid),
-      .reserve_slot(reserve_slot),
-      .fetch_start(fetch_start),
-      .fetch_start_slot(fetch_start_slot),
-      .copy_hold(abort_busy),
-      .copy_valid(copy_valid),
-      .copy_slot(copy_slot),
-      .copy_job(copy_job),
-      .release_valid(release_valid),
-      .release_slot(release_slot),
-      .fetch_rd(fetch_rd)
-  );
-
-  uln_job_table #(
+  // the proof script cuts the register file, the completion writer and the HARQ lock out of the
+  // front end and drives their output nets from the harness nets of the same names
+  uln_job_fe #(
       .JOB_SLOTS(JOB_SLOTS)
-  ) u_job_table (
+  ) u_fe (
       .clk(clk),
       .rst_n(rst_n),
-      .slot_available(slot_available),
-      .free_slot(free_slot),
-      .reserve_valid(reserve_valid),
-      .reserve_slot(reserve_slot),
-      .copy_valid(copy_valid),
-      .copy_slot(copy_slot),
-      .copy_job(copy_job),
-      .release_valid(release_valid),
-      .release_slot(release_slot),
-      .slots_empty(slots_empty),
-      .ring_cons(ring_cons),
-      .ring_seq(ring_seq),
-      .ring_prod(ring_prod),
-      .ring_size(ring_size),
-      .ring_enable(ring_enable),
-      .ring_enable_rise(ring_enable_rise),
-      .abort_valid(abort_valid),
-      .abort_queue(abort_queue),
-      .abort_seq(abort_seq),
-      .abort_busy(abort_busy),
-      .abort_done(abort_done),
-      .abort_status(abort_status),
-      .pending_valid(pending_valid),
-      .pending_queue(pending_queue),
-      .pending_seq(pending_seq),
+      .s_axil_awvalid(1'b0),
+      .s_axil_awready(),
+      .s_axil_awaddr('0),
+      .s_axil_awprot('0),
+      .s_axil_wvalid(1'b0),
+      .s_axil_wready(),
+      .s_axil_wdata('0),
+      .s_axil_wstrb('0),
+      .s_axil_bvalid(),
+      .s_axil_bready(1'b0),
+      .s_axil_bresp(),
+      .s_axil_arvalid(1'b0),
+      .s_axil_arready(),
+      .s_axil_araddr('0),
+      .s_axil_arprot('0),
+      .s_axil_rvalid(),
+      .s_axil_rready(1'b0),
+      .s_axil_rdata(),
+      .s_axil_rresp(),
+      .fetch_rd(fetch_rd),
+      .cpl_wr(cpl_wr),
       .dispatch(dispatch),
       .done(done),
-      .slot_bus_error(slot_bus_error),
       .slot_job(slot_job),
       .kill(kill),
-      .cpl_candidate(cpl_candidate),
-      .slot_killed(slot_killed),
-      .slot_bus_killed(slot_bus_killed),
-      .slot_has_result(slot_has_result),
-      .slot_result(slot_result),
-      .commit_valid(commit_valid),
-      .commit_slot(commit_slot),
-      .free_valid(free_valid),
-      .free_slot_done(free_slot_done)
+      .slot_bus_error(slot_bus_error),
+      .slot_busy('0),
+      .axi_idle(1'b1),
+      .offset_bg1(),
+      .retry_offset_bg1(),
+      .offset_bg2(),
+      .retry_offset_bg2(),
+      .harq_base(),
+      .harq_stride(),
+      .irq()
   );
 
-  function automatic logic [RING_IDX_W-1:0] ring_step(input logic [RING_IDX_W-1:0] index,
-                                                      input logic [RING_IDX_W-1:0] size);
-    return (index == size - 1'b1) ? '0 : index + 1'b1;
-  endfunction
+  // front-end nets under check
+  logic [RING_IDX_W-1:0] ring_cons[NUM_QUEUES];
+  logic [SEQ_W-1:0] ring_seq[NUM_QUEUES];
+  logic slot_available;
+  logic [SLOT_W-1:0] free_slot;
+  logic reserve_valid;
+  logic [SLOT_W-1:0] reserve_slot;
+  logic copy_valid;
+  logic [SLOT_W-1:0] copy_slot;
+  uln_job_t copy_job;
+  logic release_valid;
+  logic [SLOT_W-1:0] release_slot;
+  logic abort_busy;
+
+  assign ring_cons = u_fe.ring_cons;
+  assign ring_seq = u_fe.ring_seq;
+  assign slot_available = u_fe.slot_available;
+  assign free_slot = u_fe.free_slot;
+  assign reserve_valid = u_fe.reserve_valid;
+  assign reserve_slot = u_fe.reserve_slot;
+  assign copy_valid = u_fe.copy_valid;
+  assign copy_slot = u_fe.copy_slot;
+  assign copy_job = u_fe.copy_job;
+  assign release_valid = u_fe.release_valid;
+  assign release_slot = u_fe.release_slot;
+  assign abort_busy = u_fe.abort_busy;
 
   // reset for one cycle
   logic reset_seen = 1'b0;
@@ -211,10 +164,13 @@ module uln_formal_fe_fetch
   end
 
   // register file as software leaves it
+  logic [RING_IDX_W-1:0] posted_prod[NUM_QUEUES];
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       ring_base[q] = AXI_ADDR_W'(q) << RING_BASE_LSB;
       ring_size[q] = ring_size_const[q];
+      ring_prod[q] = posted_prod[q];
       ring_enable_rise[q] = enable_next[q] && !ring_enable[q];
     end
   end
@@ -236,18 +192,18 @@ module uln_formal_fe_fetch
     if (!rst_n) begin
       ring_enable <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        ring_prod[q] <= '0;
+        posted_prod[q] <= '0;
         fill[q] <= '0;
       end
     end else begin
       ring_enable <= enable_next;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (!ring_enable[q]) begin
-          ring_prod[q] <= '0;
+          posted_prod[q] <= '0;
           fill[q] <= '0;
         end else begin
           if (post_taken[q]) begin
-            ring_prod[q] <= ring_step(ring_prod[q], ring_size[q]);
+            posted_prod[q] <= ring_step(posted_prod[q], ring_size[q]);
           end
           fill[q] <= fill[q] + RING_IDX_W'(post_taken[q]) - RING_IDX_W'(copy_to[q]);
         end
@@ -255,33 +211,71 @@ module uln_formal_fe_fetch
     end
   end
 
-  // descriptor fetches in flight, oldest first
-  logic [AXI_ADDR_W-1:0] fetch_addr[FIFO_DEPTH];
-  logic [FIFO_PTR_W-1:0] fetch_head;
-  logic [FIFO_PTR_W-1:0] fetch_tail;
-  logic [COUNT_W-1:0] fetch_count;
-  logic fetch_issue;
-  logic fetch_return;
+  // bookkeeping
+  logic [AXI_ADDR_W-1:0] fetch_head_addr;
+  logic [2:0] fetch_count;
+  logic [RING_IDX_W-1:0] cons_model[NUM_QUEUES];
+  logic [SEQ_W-1:0] seq_model[NUM_QUEUES];
+  logic [MAX_JOB_SLOTS-1:0] fetching;
+  logic [1:0] recent_reserve;
+  logic [MAX_JOB_SLOTS-1:0] in_pipeline;
+  logic [MAX_JOB_SLOTS-1:0] occupied;
+  logic [MAX_JOB_SLOTS-1:0] recorded;
 
-  assign fetch_issue  = fetch_rd.req_valid && fetch_req_ready;
-  assign fetch_return = fetch_rsp_valid && fetch_rd.rsp_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_head  <= '0;
-      fetch_tail  <= '0;
-      fetch_count <= '0;
-    end else begin
-      if (fetch_issue) begin
-        fetch_addr[fetch_tail] <= fetch_rd.req_addr;
-        fetch_tail <= fetch_tail + 1'b1;
-      end
-      if (fetch_return) begin
-        fetch_head <= fetch_head + 1'b1;
-      end
-      fetch_count <= fetch_count + COUNT_W'(fetch_issue) - COUNT_W'(fetch_return);
-    end
-  end
+  uln_formal_fe_model #(
+      .DEPTH(FIFO_DEPTH)
+  ) u_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ring_size(ring_size),
+      .ring_enable_rise(ring_enable_rise),
+      .fetch_issue(fetch_rd.req_valid && fetch_req_ready),
+      .fetch_issue_addr(fetch_rd.req_addr),
+      .fetch_return(fetch_rsp_valid && fetch_rd.rsp_ready),
+      .reserve_valid(reserve_valid),
+      .reserve_slot(reserve_slot),
+      .copy_valid(copy_valid),
+      .copy_slot(copy_slot),
+      .copy_job(copy_job),
+      .release_valid(release_valid),
+      .release_slot(release_slot),
+      .dispatch_valid(dispatch.valid),
+      .dispatch_ready(dispatch_ready),
+      .dispatch_slot(dispatch.slot),
+      .done_valid(done_valid),
+      .done_slot(done_slot),
+      .kill(kill),
+      .slot_busy('0),
+      .abort_busy(abort_busy),
+      .cpl_size('0),
+      .cpl_cons('0),
+      .cpl_enable(1'b0),
+      .commit_valid(commit_valid),
+      .commit_slot(commit_slot),
+      .free_valid(free_valid),
+      .free_slot_done(free_slot_done),
+      .cpl_req_ready(1'b0),
+      .cpl_dat_ready(1'b0),
+      .cpl_done_valid(1'b0),
+      .cpl_done_error(1'b0),
+      .fetch_head_addr(fetch_head_addr),
+      .fetch_count(fetch_count),
+      .cons_model(cons_model),
+      .seq_model(seq_model),
+      .fetching(fetching),
+      .recent_reserve(recent_reserve),
+      .in_pipeline(in_pipeline),
+      .occupied(occupied),
+      .recorded(recorded),
+      .slot_queue(),
+      .slot_index(),
+      .slot_seq(),
+      .record_first(),
+      .cpl_prod_model(),
+      .cpl_issue_next(),
+      .cpl_last_issue(),
+      .record_wait()
+  );
 
   // each descriptor carries its read address in TAG and zero elsewhere, which lets the
   // entry check follow the data. No control path reads the other fields.
@@ -289,48 +283,10 @@ module uln_formal_fe_fetch
 
   always_comb begin
     fetch_desc = '0;
-    fetch_desc.tag = fetch_addr[fetch_head][37:6];
+    fetch_desc.tag = fetch_head_addr[37:6];
   end
 
   assign fetch_rd.rsp_data = AXI_DATA_W'(fetch_desc);
-
-  // jobs handed to the pipeline and not yet returned
-  logic [MAX_JOB_SLOTS-1:0] in_pipeline;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_pipeline <= '0;
-    end else begin
-      if (done_valid) begin
-        in_pipeline[done_slot] <= 1'b0;
-      end
-      if (dispatch.valid && dispatch_ready) begin
-        in_pipeline[dispatch.slot] <= 1'b1;
-      end
-    end
-  end
-
-  // slots holding a job and slots whose record is out
-  logic [MAX_JOB_SLOTS-1:0] occupied;
-  logic [MAX_JOB_SLOTS-1:0] recorded;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occupied <= '0;
-      recorded <= '0;
-    end else begin
-      if (copy_valid) begin
-        occupied[copy_slot] <= 1'b1;
-      end
-      if (commit_valid) begin
-        recorded[commit_slot] <= 1'b1;
-      end
-      if (free_valid) begin
-        occupied[free_slot_done] <= 1'b0;
-        recorded[free_slot_done] <= 1'b0;
-      end
-    end
-  end
 
   // environment
   always_comb begin
@@ -355,51 +311,6 @@ module uln_formal_fe_fetch
     end
     if (free_valid) begin
       assume (recorded[free_slot_done]);
-    end
-  end
-
-  // consumer index and sequence per ring, counted from the copies
-  logic [RING_IDX_W-1:0] cons_model[NUM_QUEUES];
-  logic [SEQ_W-1:0] seq_model[NUM_QUEUES];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        cons_model[q] <= '0;
-        seq_model[q]  <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (ring_enable_rise[q]) begin
-          cons_model[q] <= '0;
-          seq_model[q]  <= '0;
-        end else if (copy_to[q]) begin
-          cons_model[q] <= ring_step(cons_model[q], ring_size[q]);
-          seq_model[q]  <= seq_model[q] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // slots reserved by a fetch that has not yet copied or given them back
-  logic [MAX_JOB_SLOTS-1:0] fetching;
-  logic [1:0] recent_reserve;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetching <= '0;
-      recent_reserve <= '0;
-    end else begin
-      recent_reserve <= {recent_reserve[0], reserve_valid};
-      if (copy_valid) begin
-        fetching[copy_slot] <= 1'b0;
-      end
-      if (release_valid) begin
-        fetching[release_slot] <= 1'b0;
-      end
-      if (reserve_valid) begin
-        fetching[reserve_slot] <= 1'b1;
-      end
     end
   end
 

@@ -1,5 +1,6 @@
 module uln_formal_fe_jobs_chk
   import uln_pkg::*;
+  import uln_formal_pkg::*;
 #(
     parameter int unsigned JOB_SLOTS = 8,
     parameter int unsigned RECORD_BOUND = 4
@@ -66,209 +67,98 @@ module uln_formal_fe_jobs_chk
     input logic cpl_done_error
 );
 
-  localparam int unsigned FIFO_DEPTH = 2 * MAX_JOB_SLOTS;
-  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
-
-  function automatic logic [RING_IDX_W-1:0] ring_step(input logic [RING_IDX_W-1:0] index,
-                                                      input logic [RING_IDX_W-1:0] size);
-    return (index == size - 1'b1) ? '0 : index + 1'b1;
-  endfunction
-
-  // fetch addresses in flight
-  logic [AXI_ADDR_W-1:0] fetch_addr[FIFO_DEPTH];
-  logic [FIFO_PTR_W-1:0] fetch_head;
-  logic [FIFO_PTR_W-1:0] fetch_tail;
-  logic [AXI_ADDR_W-1:6] held_addr;
-  uln_desc_t held_desc;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_head <= '0;
-      fetch_tail <= '0;
-    end else begin
-      if (fetch_req_valid && fetch_req_ready) begin
-        fetch_addr[fetch_tail] <= fetch_req_addr;
-        fetch_tail <= fetch_tail + 1'b1;
-      end
-      if (fetch_rsp_valid && fetch_rsp_ready) begin
-        fetch_head <= fetch_head + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_rsp_valid && fetch_rsp_ready) begin
-      held_addr <= fetch_addr[fetch_head][AXI_ADDR_W-1:6];
-      held_desc <= uln_desc_t'(fetch_rsp_data[DESC_BYTES*8-1:0]);
-    end
-  end
-
-  // consumer index and sequence per ring, counted from the copies
+  // bookkeeping, of which the checker reads only what its properties need
+  /* verilator lint_off PINCONNECTEMPTY */
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_ADDR_W-1:0] fetch_head_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_IDX_W-1:0] cons_model[NUM_QUEUES];
   logic [SEQ_W-1:0] seq_model[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] copy_to;
-  logic [NUM_QUEUES-1:0] cons_match;
-
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      copy_to[q] = copy_valid && (copy_job.queue_id == QUEUE_W'(q));
-      cons_match[q] = (ring_cons[q] == cons_model[q]) && (ring_seq[q] == seq_model[q]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        cons_model[q] <= '0;
-        seq_model[q]  <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (ring_enable_rise[q]) begin
-          cons_model[q] <= '0;
-          seq_model[q]  <= '0;
-        end else if (copy_to[q]) begin
-          cons_model[q] <= ring_step(cons_model[q], ring_size[q]);
-          seq_model[q]  <= seq_model[q] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // slot shadow
+  logic [MAX_JOB_SLOTS-1:0] fetching;
+  logic [1:0] recent_reserve;
   logic [MAX_JOB_SLOTS-1:0] occupied;
   logic [MAX_JOB_SLOTS-1:0] recorded;
   logic [QUEUE_W-1:0] slot_queue[MAX_JOB_SLOTS];
   logic [RING_IDX_W-1:0] slot_index[MAX_JOB_SLOTS];
   logic [SEQ_W-1:0] slot_seq[MAX_JOB_SLOTS];
-  logic [SLOT_W-1:0] record_order[FIFO_DEPTH];
-  logic [FIFO_PTR_W-1:0] record_head;
-  logic [FIFO_PTR_W-1:0] record_tail;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occupied <= '0;
-      recorded <= '0;
-      record_head <= '0;
-      record_tail <= '0;
-    end else begin
-      if (copy_valid) begin
-        occupied[copy_slot] <= 1'b1;
-      end
-      if (commit_valid) begin
-        recorded[commit_slot] <= 1'b1;
-        record_order[record_tail] <= commit_slot;
-        record_tail <= record_tail + 1'b1;
-      end
-      if (cpl_done_valid) begin
-        record_head <= record_head + 1'b1;
-      end
-      if (free_valid) begin
-        occupied[free_slot_done] <= 1'b0;
-        recorded[free_slot_done] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (copy_valid) begin
-      slot_queue[copy_slot] <= copy_job.queue_id;
-      slot_index[copy_slot] <= copy_job.ring_index;
-      slot_seq[copy_slot]   <= copy_job.seq;
-    end
-  end
-
-  // completion ring positions, counted from the records and their responses
+  logic [SLOT_W-1:0] record_first;
   logic [RING_IDX_W-1:0] cpl_prod_model;
-  logic [RING_IDX_W-1:0] cpl_issue_model;
   logic [RING_IDX_W-1:0] cpl_issue_next;
   logic [RING_IDX_W-1:0] cpl_last_issue;
-  logic cpl_error_seen;
-
-  assign cpl_last_issue = (cpl_issue_model == '0) ? cpl_size - 1'b1 : cpl_issue_model - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_prod_model  <= '0;
-      cpl_issue_model <= '0;
-      cpl_error_seen  <= 1'b0;
-    end else begin
-      if (cpl_done_valid && !cpl_done_error && !cpl_error_seen) begin
-        cpl_prod_model <= ring_step(cpl_prod_model, cpl_size);
-      end
-      if (cpl_done_valid && cpl_done_error) begin
-        cpl_error_seen <= 1'b1;
-      end
-      if (commit_valid) begin
-        cpl_issue_model <= cpl_issue_next;
-      end
-    end
-  end
-
-  // slots reserved by a fetch that has not yet copied or given them back
-  logic [MAX_JOB_SLOTS-1:0] fetching;
-  logic [1:0] recent_reserve;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetching <= '0;
-      recent_reserve <= '0;
-    end else begin
-      recent_reserve <= {recent_reserve[0], reserve_valid};
-      if (copy_valid) begin
-        fetching[copy_slot] <= 1'b0;
-      end
-      if (release_valid) begin
-        fetching[release_slot] <= 1'b0;
-      end
-      if (reserve_valid) begin
-        fetching[reserve_slot] <= 1'b1;
-      end
-    end
-  end
-
-  assign cpl_issue_next = ring_step(cpl_issue_model, cpl_size);
-
-  // jobs back from the pipeline, or killed before it took them
-  logic [MAX_JOB_SLOTS-1:0] handed;
-  logic [MAX_JOB_SLOTS-1:0] returned;
-  logic [MAX_JOB_SLOTS-1:0] record_due;
-  logic record_room;
   logic [3:0] record_wait;
 
+  uln_formal_fe_model #(
+      .DEPTH(2 * MAX_JOB_SLOTS)
+  ) u_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ring_size(ring_size),
+      .ring_enable_rise(ring_enable_rise),
+      .fetch_issue(fetch_req_valid && fetch_req_ready),
+      .fetch_issue_addr(fetch_req_addr),
+      .fetch_return(fetch_rsp_valid && fetch_rsp_ready),
+      .reserve_valid(reserve_valid),
+      .reserve_slot(reserve_slot),
+      .copy_valid(copy_valid),
+      .copy_slot(copy_slot),
+      .copy_job(copy_job),
+      .release_valid(release_valid),
+      .release_slot(release_slot),
+      .dispatch_valid(dispatch_valid),
+      .dispatch_ready(dispatch_ready),
+      .dispatch_slot(dispatch_slot),
+      .done_valid(done_valid),
+      .done_slot(done_slot),
+      .kill(kill),
+      .slot_busy(slot_busy),
+      .abort_busy(abort_busy),
+      .cpl_size(cpl_size),
+      .cpl_cons(cpl_cons),
+      .cpl_enable(cpl_enable),
+      .commit_valid(commit_valid),
+      .commit_slot(commit_slot),
+      .free_valid(free_valid),
+      .free_slot_done(free_slot_done),
+      .cpl_req_ready(cpl_req_ready),
+      .cpl_dat_ready(cpl_dat_ready),
+      .cpl_done_valid(cpl_done_valid),
+      .cpl_done_error(cpl_done_error),
+      .fetch_head_addr(fetch_head_addr),
+      .fetch_count(),
+      .cons_model(cons_model),
+      .seq_model(seq_model),
+      .fetching(fetching),
+      .recent_reserve(recent_reserve),
+      .in_pipeline(),
+      .occupied(occupied),
+      .recorded(recorded),
+      .slot_queue(slot_queue),
+      .slot_index(slot_index),
+      .slot_seq(slot_seq),
+      .record_first(record_first),
+      .cpl_prod_model(cpl_prod_model),
+      .cpl_issue_next(cpl_issue_next),
+      .cpl_last_issue(cpl_last_issue),
+      .record_wait(record_wait)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // descriptor and address of the latest read response
+  logic [AXI_ADDR_W-1:6] held_addr;
+  uln_desc_t held_desc;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      handed   <= '0;
-      returned <= '0;
-    end else begin
-      if (dispatch_valid && dispatch_ready) begin
-        handed[dispatch_slot] <= 1'b1;
-      end
-      if (done_valid) begin
-        returned[done_slot] <= 1'b1;
-      end
-      if (copy_valid) begin
-        handed[copy_slot]   <= 1'b0;
-        returned[copy_slot] <= 1'b0;
-      end
+    if (fetch_rsp_valid && fetch_rsp_ready) begin
+      held_addr <= fetch_head_addr[AXI_ADDR_W-1:6];
+      held_desc <= uln_desc_t'(fetch_rsp_data[DESC_BYTES*8-1:0]);
     end
   end
+
+  logic [NUM_QUEUES-1:0] cons_match;
 
   always_comb begin
-    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
-      record_due[s] = occupied[s] && !recorded[s] && !slot_busy[s] && (returned[s]
-          || (kill[s] && !handed[s] && !(dispatch_valid && dispatch_slot == SLOT_W'(s))));
-    end
-  end
-
-  assign record_room = cpl_enable && !cpl_error_seen && !abort_busy && cpl_req_ready
-      && cpl_dat_ready && (cpl_issue_next != cpl_cons);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !record_room || record_due == '0 || commit_valid) begin
-      record_wait <= '0;
-    end else if (record_wait != '1) begin
-      record_wait <= record_wait + 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cons_match[q] = (ring_cons[q] == cons_model[q]) && (ring_seq[q] == seq_model[q]);
     end
   end
 
@@ -306,7 +196,7 @@ module uln_formal_fe_jobs_chk
 
   a_free_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> recorded[free_slot_done] && free_slot_done == record_order[record_head]);
+      free_valid |-> recorded[free_slot_done] && free_slot_done == record_first);
 
   a_record_room :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> cpl_issue_next != cpl_cons);

@@ -1,5 +1,6 @@
 module uln_formal_fe_records
   import uln_pkg::*;
+  import uln_formal_pkg::*;
 #(
     parameter int unsigned JOB_SLOTS = 2,
     parameter int unsigned RING_MAX = 3,
@@ -48,7 +49,6 @@ module uln_formal_fe_records
 );
 
   localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned FIFO_PTR_W = 2;
   localparam int unsigned COUNT_W = 3;
 
   // the completion ring size takes an arbitrary initial value and keeps it
@@ -58,40 +58,42 @@ module uln_formal_fe_records
     cpl_size <= cpl_size;
   end
 
-  logic slot_available;
-  logic [SLOT_W-1:0] free_slot;
   logic reserve_valid;
+  logic [SLOT_W-1:0] reserve_slot;
   logic copy_valid;
+  logic [SLOT_W-1:0] copy_slot;
   logic release_valid;
-  logic slots_empty;
-  logic abort_busy;
-  logic abort_done;
-  logic [1:0] abort_status;
-  logic [PENDING_ABORTS-1:0] pending_valid;
-  logic [QUEUE_W-1:0] pending_queue[PENDING_ABORTS];
-  logic [SEQ_W-1:0] pending_seq[PENDING_ABORTS];
-
+  logic [SLOT_W-1:0] release_slot;
   logic [AXI_ADDR_W-1:5] cpl_base;
   logic [RING_IDX_W-1:0] cpl_cons;
-  logic [RING_IDX_W-1:0] cpl_prod;
-  logic cpl_write_error;
-  logic record_written;
-  uln_job_t slot_job[MAX_JOB_SLOTS];
-  logic [MAX_JOB_SLOTS-1:0] kill;
-  logic [MAX_JOB_SLOTS-1:0] cpl_candidate;
-  logic [MAX_JOB_SLOTS-1:0] slot_killed;
-  logic [MAX_JOB_SLOTS-1:0] slot_bus_killed;
-  logic [MAX_JOB_SLOTS-1:0] slot_has_result;
-  uln_job_result_t slot_result[MAX_JOB_SLOTS];
-  logic commit_valid;
-  logic [SLOT_W-1:0] commit_slot;
-  logic free_valid;
-  logic [SLOT_W-1:0] free_slot_done;
+  logic [MAX_JOB_SLOTS-1:0] dispatch_allow;
+  logic [MAX_JOB_SLOTS-1:0] dispatch_reject;
+  logic [MAX_JOB_SLOTS-1:0] slot_harq;
+  logic [MAX_JOB_SLOTS-1:0] commit_hold;
 
+  // a fetch reserves the lowest free slot, then copies into it or gives it back
+  assign reserve_valid = reserve_request;
+  assign reserve_slot = u_fe.free_slot;
+  assign copy_valid = fetch_done && fetch_keep;
+  assign copy_slot = fetch_slot;
+  assign release_valid = fetch_done && !fetch_keep;
+  assign release_slot = fetch_slot;
+  assign cpl_base = '0;
+
+  // HARQ lock holding no job
+  assign dispatch_allow = '1;
+  assign dispatch_reject = '0;
+  assign slot_harq = '0;
+  assign commit_hold = '0;
+
+  uln_dma_rd_if fetch_rd ();
   uln_dma_wr_if cpl_wr ();
   uln_job_if dispatch ();
   uln_job_done_if done ();
+  uln_job_t slot_job[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] kill;
 
+  // engine and pipeline are free inputs
   assign cpl_wr.req_ready = cpl_req_ready;
   assign cpl_wr.dat_ready = cpl_dat_ready;
   assign cpl_wr.done_valid = cpl_done_valid;
@@ -100,93 +102,73 @@ module uln_formal_fe_records
   assign done.valid = done_valid;
   assign done.slot = done_slot;
   assign done.result = done_result;
+  assign fetch_rd.req_ready = 1'b0;
+  assign fetch_rd.rsp_valid = 1'b0;
+  assign fetch_rd.rsp_data = '0;
+  assign fetch_rd.rsp_count = '0;
+  assign fetch_rd.rsp_last = 1'b0;
+  assign fetch_rd.rsp_error = 1'b0;
 
-  // a fetch reserves the lowest free slot, then copies into it or gives it back
-  assign reserve_valid = reserve_request;
-  assign copy_valid = fetch_done && fetch_keep;
-  assign release_valid = fetch_done && !fetch_keep;
-  assign cpl_base = '0;
-
-  uln_job_table #(
+  // the proof script cuts the ring fetch, the register file and the HARQ lock out of the front
+  // end and drives their output nets from the harness nets of the same names
+  uln_job_fe #(
       .JOB_SLOTS(JOB_SLOTS)
-  ) u_job_table (
+  ) u_fe (
       .clk(clk),
       .rst_n(rst_n),
-      .slot_available(slot_available),
-      .free_slot(free_slot),
-      .reserve_valid(reserve_valid),
-      .reserve_slot(free_slot),
-      .copy_valid(copy_valid),
-      .copy_slot(fetch_slot),
-      .copy_job(copy_job),
-      .release_valid(release_valid),
-      .release_slot(fetch_slot),
-      .slots_empty(slots_empty),
-      .ring_cons(ring_cons),
-      .ring_seq(ring_seq),
-      .ring_prod(ring_prod),
-      .ring_size(ring_size),
-      .ring_enable(ring_enable),
-      .ring_enable_rise(ring_enable_rise),
-      .abort_valid(abort_valid),
-      .abort_queue(abort_queue),
-      .abort_seq(abort_seq),
-      .abort_busy(abort_busy),
-      .abort_done(abort_done),
-      .abort_status(abort_status),
-      .pending_valid(pending_valid),
-      .pending_queue(pending_queue),
-      .pending_seq(pending_seq),
+      .s_axil_awvalid(1'b0),
+      .s_axil_awready(),
+      .s_axil_awaddr('0),
+      .s_axil_awprot('0),
+      .s_axil_wvalid(1'b0),
+      .s_axil_wready(),
+      .s_axil_wdata('0),
+      .s_axil_wstrb('0),
+      .s_axil_bvalid(),
+      .s_axil_bready(1'b0),
+      .s_axil_bresp(),
+      .s_axil_arvalid(1'b0),
+      .s_axil_arready(),
+      .s_axil_araddr('0),
+      .s_axil_arprot('0),
+      .s_axil_rvalid(),
+      .s_axil_rready(1'b0),
+      .s_axil_rdata(),
+      .s_axil_rresp(),
+      .fetch_rd(fetch_rd),
+      .cpl_wr(cpl_wr),
       .dispatch(dispatch),
       .done(done),
-      .slot_bus_error(slot_bus_error),
       .slot_job(slot_job),
       .kill(kill),
-      .cpl_candidate(cpl_candidate),
-      .slot_killed(slot_killed),
-      .slot_bus_killed(slot_bus_killed),
-      .slot_has_result(slot_has_result),
-      .slot_result(slot_result),
-      .commit_valid(commit_valid),
-      .commit_slot(commit_slot),
-      .free_valid(free_valid),
-      .free_slot_done(free_slot_done)
-  );
-
-  uln_completion #(
-      .JOB_SLOTS(JOB_SLOTS)
-  ) u_completion (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cpl_base(cpl_base),
-      .cpl_size(cpl_size),
-      .cpl_cons(cpl_cons),
-      .cpl_enable(cpl_enable),
-      .cpl_error_clear(cpl_error_clear),
-      .cpl_prod(cpl_prod),
-      .cpl_write_error(cpl_write_error),
-      .record_written(record_written),
-      .hold(abort_busy),
-      .cpl_candidate(cpl_candidate),
+      .slot_bus_error(slot_bus_error),
       .slot_busy(slot_busy),
-      .slot_job(slot_job),
-      .slot_killed(slot_killed),
-      .slot_bus_killed(slot_bus_killed),
-      .slot_has_result(slot_has_result),
-      .slot_result(slot_result),
-      .fetch_start(fetch_start),
-      .fetch_start_slot(fetch_start_slot),
-      .commit_valid(commit_valid),
-      .commit_slot(commit_slot),
-      .free_valid(free_valid),
-      .free_slot(free_slot_done),
-      .cpl_wr(cpl_wr)
+      .axi_idle(1'b1),
+      .offset_bg1(),
+      .retry_offset_bg1(),
+      .offset_bg2(),
+      .retry_offset_bg2(),
+      .harq_base(),
+      .harq_stride(),
+      .irq()
   );
 
-  function automatic logic [RING_IDX_W-1:0] ring_step(input logic [RING_IDX_W-1:0] index,
-                                                      input logic [RING_IDX_W-1:0] size);
-    return (index == size - 1'b1) ? '0 : index + 1'b1;
-  endfunction
+  // front-end nets under check
+  logic slot_available;
+  logic abort_busy;
+  logic [RING_IDX_W-1:0] cpl_prod;
+  logic commit_valid;
+  logic [SLOT_W-1:0] commit_slot;
+  logic free_valid;
+  logic [SLOT_W-1:0] free_slot_done;
+
+  assign slot_available = u_fe.slot_available;
+  assign abort_busy = u_fe.abort_busy;
+  assign cpl_prod = u_fe.cpl_prod;
+  assign commit_valid = u_fe.commit_valid;
+  assign commit_slot = u_fe.commit_slot;
+  assign free_valid = u_fe.free_valid;
+  assign free_slot_done = u_fe.free_slot_done;
 
   // reset for one cycle
   logic reset_seen = 1'b0;
@@ -204,61 +186,91 @@ module uln_formal_fe_records
     end
   end
 
-  // slots reserved by a fetch that has not yet copied or given them back
-  logic [MAX_JOB_SLOTS-1:0] fetching;
-  logic [1:0] recent_reserve;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetching <= '0;
-      recent_reserve <= '0;
-    end else begin
-      recent_reserve <= {recent_reserve[0], reserve_valid};
-      if (fetch_done) begin
-        fetching[fetch_slot] <= 1'b0;
-      end
-      if (reserve_valid) begin
-        fetching[free_slot] <= 1'b1;
-      end
-    end
-  end
-
   // completion writes accepted and answered
   logic [COUNT_W-1:0] cpl_req_count;
   logic [COUNT_W-1:0] cpl_dat_count;
-  logic cpl_error_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cpl_req_count  <= '0;
-      cpl_dat_count  <= '0;
-      cpl_error_seen <= 1'b0;
+      cpl_req_count <= '0;
+      cpl_dat_count <= '0;
     end else begin
       cpl_req_count <= cpl_req_count + COUNT_W'(cpl_wr.req_valid && cpl_req_ready)
           - COUNT_W'(cpl_done_valid);
       cpl_dat_count <= cpl_dat_count + COUNT_W'(cpl_wr.dat_valid && cpl_dat_ready)
           - COUNT_W'(cpl_done_valid);
-      if (cpl_done_valid && cpl_done_error) begin
-        cpl_error_seen <= 1'b1;
-      end
     end
   end
 
-  // jobs handed to the pipeline and not yet returned
+  // bookkeeping
+  logic [MAX_JOB_SLOTS-1:0] fetching;
+  logic [1:0] recent_reserve;
   logic [MAX_JOB_SLOTS-1:0] in_pipeline;
+  logic [MAX_JOB_SLOTS-1:0] occupied;
+  logic [MAX_JOB_SLOTS-1:0] recorded;
+  logic [QUEUE_W-1:0] slot_queue[MAX_JOB_SLOTS];
+  logic [RING_IDX_W-1:0] slot_index[MAX_JOB_SLOTS];
+  logic [SEQ_W-1:0] slot_seq[MAX_JOB_SLOTS];
+  logic [SLOT_W-1:0] record_first;
+  logic [RING_IDX_W-1:0] cpl_prod_model;
+  logic [RING_IDX_W-1:0] cpl_issue_next;
+  logic [RING_IDX_W-1:0] cpl_last_issue;
+  logic [3:0] record_wait;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_pipeline <= '0;
-    end else begin
-      if (done_valid) begin
-        in_pipeline[done_slot] <= 1'b0;
-      end
-      if (dispatch.valid && dispatch_ready) begin
-        in_pipeline[dispatch.slot] <= 1'b1;
-      end
-    end
-  end
+  uln_formal_fe_model #(
+      .DEPTH(FIFO_DEPTH)
+  ) u_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ring_size(ring_size),
+      .ring_enable_rise(ring_enable_rise),
+      .fetch_issue(1'b0),
+      .fetch_issue_addr('0),
+      .fetch_return(1'b0),
+      .reserve_valid(reserve_valid),
+      .reserve_slot(reserve_slot),
+      .copy_valid(copy_valid),
+      .copy_slot(copy_slot),
+      .copy_job(copy_job),
+      .release_valid(release_valid),
+      .release_slot(release_slot),
+      .dispatch_valid(dispatch.valid),
+      .dispatch_ready(dispatch_ready),
+      .dispatch_slot(dispatch.slot),
+      .done_valid(done_valid),
+      .done_slot(done_slot),
+      .kill(kill),
+      .slot_busy(slot_busy),
+      .abort_busy(abort_busy),
+      .cpl_size(cpl_size),
+      .cpl_cons(cpl_cons),
+      .cpl_enable(cpl_enable),
+      .commit_valid(commit_valid),
+      .commit_slot(commit_slot),
+      .free_valid(free_valid),
+      .free_slot_done(free_slot_done),
+      .cpl_req_ready(cpl_req_ready),
+      .cpl_dat_ready(cpl_dat_ready),
+      .cpl_done_valid(cpl_done_valid),
+      .cpl_done_error(cpl_done_error),
+      .fetch_head_addr(),
+      .fetch_count(),
+      .cons_model(),
+      .seq_model(),
+      .fetching(fetching),
+      .recent_reserve(recent_reserve),
+      .in_pipeline(in_pipeline),
+      .occupied(occupied),
+      .recorded(recorded),
+      .slot_queue(slot_queue),
+      .slot_index(slot_index),
+      .slot_seq(slot_seq),
+      .record_first(record_first),
+      .cpl_prod_model(cpl_prod_model),
+      .cpl_issue_next(cpl_issue_next),
+      .cpl_last_issue(cpl_last_issue),
+      .record_wait(record_wait)
+  );
 
   // environment and fetch side
   always_comb begin
@@ -281,114 +293,6 @@ module uln_formal_fe_records
     end
   end
 
-  // slot shadow
-  logic [MAX_JOB_SLOTS-1:0] occupied;
-  logic [MAX_JOB_SLOTS-1:0] recorded;
-  logic [QUEUE_W-1:0] slot_queue[MAX_JOB_SLOTS];
-  logic [RING_IDX_W-1:0] slot_index[MAX_JOB_SLOTS];
-  logic [SEQ_W-1:0] slot_seq[MAX_JOB_SLOTS];
-  logic [SLOT_W-1:0] record_order[FIFO_DEPTH];
-  logic [FIFO_PTR_W-1:0] record_head;
-  logic [FIFO_PTR_W-1:0] record_tail;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occupied <= '0;
-      recorded <= '0;
-      record_head <= '0;
-      record_tail <= '0;
-    end else begin
-      if (copy_valid) begin
-        occupied[fetch_slot] <= 1'b1;
-      end
-      if (commit_valid) begin
-        recorded[commit_slot] <= 1'b1;
-        record_order[record_tail] <= commit_slot;
-        record_tail <= record_tail + 1'b1;
-      end
-      if (cpl_done_valid) begin
-        record_head <= record_head + 1'b1;
-      end
-      if (free_valid) begin
-        occupied[free_slot_done] <= 1'b0;
-        recorded[free_slot_done] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (copy_valid) begin
-      slot_queue[fetch_slot] <= copy_job.queue_id;
-      slot_index[fetch_slot] <= copy_job.ring_index;
-      slot_seq[fetch_slot]   <= copy_job.seq;
-    end
-  end
-
-  // completion ring positions, counted from the records and their responses
-  logic [RING_IDX_W-1:0] cpl_prod_model;
-  logic [RING_IDX_W-1:0] cpl_issue_model;
-  logic [RING_IDX_W-1:0] cpl_issue_next;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_prod_model  <= '0;
-      cpl_issue_model <= '0;
-    end else begin
-      if (cpl_done_valid && !cpl_done_error && !cpl_error_seen) begin
-        cpl_prod_model <= ring_step(cpl_prod_model, cpl_size);
-      end
-      if (commit_valid) begin
-        cpl_issue_model <= cpl_issue_next;
-      end
-    end
-  end
-
-  assign cpl_issue_next = ring_step(cpl_issue_model, cpl_size);
-
-  // jobs back from the pipeline, or killed before it took them
-  logic [MAX_JOB_SLOTS-1:0] handed;
-  logic [MAX_JOB_SLOTS-1:0] returned;
-  logic [MAX_JOB_SLOTS-1:0] record_due;
-  logic record_room;
-  logic [3:0] record_wait;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      handed   <= '0;
-      returned <= '0;
-    end else begin
-      if (dispatch.valid && dispatch_ready) begin
-        handed[dispatch.slot] <= 1'b1;
-      end
-      if (done_valid) begin
-        returned[done_slot] <= 1'b1;
-      end
-      if (copy_valid) begin
-        handed[fetch_slot]   <= 1'b0;
-        returned[fetch_slot] <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
-      record_due[s] = occupied[s] && !recorded[s] && !slot_busy[s] && (returned[s]
-          || (kill[s] && !handed[s] && !(dispatch.valid && dispatch.slot == SLOT_W'(s))));
-    end
-  end
-
-  // the write engine takes the record at once and the ring has room
-  assign record_room = cpl_enable && !cpl_error_seen && !abort_busy && cpl_req_ready
-      && cpl_dat_ready && (cpl_issue_next != cpl_cons);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !record_room || record_due == '0 || commit_valid) begin
-      record_wait <= '0;
-    end else if (record_wait != '1) begin
-      record_wait <= record_wait + 1'b1;
-    end
-  end
-
   uln_cpl_t record;
   assign record = uln_cpl_t'(cpl_wr.dat_data[CPL_BYTES*8-1:0]);
 
@@ -402,7 +306,7 @@ module uln_formal_fe_records
         end
         if (free_valid) begin
           assert (recorded[free_slot_done]);
-          assert (free_slot_done == record_order[record_head]);
+          assert (free_slot_done == record_first);
         end
       end
       if (CHECKS[1]) begin
@@ -410,8 +314,7 @@ module uln_formal_fe_records
           assert (cpl_issue_next != cpl_cons);
         end
         if (cpl_wr.req_valid) begin
-          assert (cpl_wr.req_addr == AXI_ADDR_W'(cpl_issue_model == '0 ? cpl_size - 1'b1
-              : cpl_issue_model - 1'b1) << 5);
+          assert (cpl_wr.req_addr == AXI_ADDR_W'(cpl_last_issue) << 5);
         end
         assert (cpl_prod == cpl_prod_model);
       end
