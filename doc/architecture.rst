@@ -641,27 +641,42 @@ models update their outputs with nonblocking assignments, so neither
 group sees the other's new values at the edge that made them. A tree with
 registers at different depths would have to be checked again.
 
-``make pnr`` gives the current core RTL at 13 lanes as 49,138 cells from
-synthesis and 59,553 standard cells and 19 macros after the repairs, with
-3,671 hold buffers added at the clock tree and 795 at global routing.
-Detailed routing on four threads ends after its fourth iteration with no
-violation left (17,395, 3,801 and 2,739 after the first three), and every
-one of the 57,415 signal nets is routed. Setup is met at both corners, with
-a worst slack of +560.8 ps at WC and +753.1 ps at BC. Hold is met at WC
-(+38.4 ps) and at BC on every register and macro path, but fails at BC on
-246 output ports, worst -40.2 ps and -6,131.7 ps in total, so ``make pnr``
-fails. The ports are ``fill_rd_data`` and ``comb_rd_data`` (104 each),
-``res_rd_data`` (13), ``res_status`` (10), ``res_block`` (8), ``res_slot``
-(3) and the four handshake outputs. Their capture clock ``soc_capture`` has
-the WC latency of 470 ps at both corners (see ``syn/constraint.sdc``),
-while the block's own tree reaches the launching registers about 194 ps
-after the clock edge at BC. The hold repair after global routing leaves
-those ports at +3 to +8 ps on estimated wires, and the extracted routed
-wires take about 45 ps more off. The path from a result register through
-four hold buffers and the port buffer to ``res_status[1]`` is the worst.
-Time and peak resident memory of each stage (the flow's
-``logs/.../*.json``; detailed routing and the stages after it ran again from
-the kept global-routing database):
+``make pnr`` passes on the current core RTL at 13 lanes. Synthesis gives
+49,138 cells, and after the repairs the core holds 58,710 standard cells and
+19 macros at 42.7 percent utilization, with 3,622 hold buffers, all added at
+the clock tree. The hold repair after global routing finds no violation.
+Detailed routing on four threads leaves 17,474, 3,380, 2,754 and 76
+violations after its four iterations and none after its closing repair
+passes, and every one of the 56,572 signal nets is routed. The figures of
+``uln_pnr.rpt`` on the final database are below (ps, extracted wires,
+propagated clocks).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup worst / total
+     - Hold worst / total
+     - Output setup worst
+     - Output hold worst
+     - Input hold worst
+   * - WC
+     - +655.3 / 0
+     - +39.3 / 0
+     - +749.1 (``fill_rd_data[33]``)
+     - +238.1 (``res_block[5]``)
+     - +112.4 (``rst_n``)
+   * - BC
+     - +910.4 / 0
+     - +14.8 / 0
+     - +910.4 (``fill_rd_data[62]``)
+     - +169.4 (``bank_release``)
+     - +74.6 (``rst_n``)
+
+The worst setup path at WC runs from the ``comb_core`` input to a channel
+bank's read address, and the worst hold path at both corners is a shift
+register stage of the unload. Time and peak resident memory of each stage,
+from the section ``flow stages`` of the report:
 
 .. list-table::
    :header-rows: 1
@@ -670,26 +685,29 @@ the kept global-routing database):
      - Time
      - Peak memory
    * - synthesis (``1_*``)
-     - 3 min 0 s
+     - 1 min 16 s
      - 0.4 GB
    * - floorplan, macro placement, taps and power grid (``2_*``)
-     - 2 min 19 s
+     - 55 s
      - 0.5 GB
    * - global placement, resizing and detailed placement (``3_*``)
-     - 12 min 10 s
+     - 5 min 35 s
      - 0.9 GB
    * - clock tree and its repairs (``4_1_cts``)
-     - 4 min 16 s
+     - 1 min 43 s
      - 0.9 GB
    * - global routing and its repairs (``5_1_grt``)
-     - 20 min 22 s
+     - 7 min 34 s
      - 1.7 GB
-   * - detailed routing (``5_2_route``) on four threads, pin access and four iterations
-     - 2 h 28 min 47 s
-     - 19.6 GB
+   * - detailed routing (``5_2_route``) on four threads
+     - 55 min 22 s
+     - 18.9 GB
    * - fill, GDS merge and final report with extraction (``5_3``, ``6_*``)
-     - 9 min 59 s
-     - 2.1 GB
+     - 3 min 50 s
+     - 2.0 GB
+   * - whole flow
+     - 1 h 16 min 15 s
+     - 18.9 GB
 
 .. list-table::
    :header-rows: 1
@@ -698,7 +716,7 @@ the kept global-routing database):
      - Result
      - Make target
    * - routed netlist (``6_final.v``), started from X
-     - control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model, in 13 min 37 s beside a CI run at 0.54 GB
+     - control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model, in 5 min 4 s at 0.53 GB
      - ``make pnr-gate``
    * - synthesized netlist, started from X
      - control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model
@@ -710,46 +728,70 @@ the kept global-routing database):
 Hold
 ~~~~
 
-Two groups of paths need hold buffers in the layout. The first are inputs
-that reach a register or a macro through little logic. Inside the full build
-they come from flip-flops on the same clock tree, so the virtual clocks of
-``syn/constraint.sdc`` give the SoC registers the insertion delay of a tree
-as deep as the block's own. Counted from the ideal clock edge instead, the
-111 ps minimum input delay would leave most of the insertion delay to be
-made up by hold buffers on every such input.
+Every port of the block is timed against a register in the SoC whose clock
+comes through a tree as deep as the block's own. ``syn/constraint.sdc``
+therefore gives each input and output delay with ``-reference_pin`` on the
+clock pin of one of the block's registers (the first ``res_status`` bit in
+the core). An input is launched and an output captured when the clock
+reaches that pin, which after the clock tree is the propagated latency of
+each corner and before it the ideal edge, so no clock latency is set by
+hand. The budget stays 40 percent of the period for each side, with
+separate minimum delays of 5 percent, and ``rst_n`` has its own budget of
+200 ps maximum and 40 ps minimum. OpenSTA launches an input with a
+reference pin at the ideal edge before the clock is propagated, even when
+the clock has an ideal latency, so the block clock has none. A latency on a
+virtual clock would serve only one corner, because OpenSTA reads ``-min``
+and ``-max`` latencies as early and late, not per corner.
 
-The second are RAM macro pins driven straight from flip-flops. The flow
-builds the macros a clock tree of their own, which reaches them later than
-the register tree, and the register-file macro models have a hold time of
+With this constraint two groups of paths need hold buffers. The first are
+inputs that reach a register or a macro through little logic, where the
+capturing register or macro is clocked later than the reference register. The
+second are RAM macro pins driven straight from flip-flops. The flow builds
+the macros a clock tree of their own, which reaches them later than the
+register tree, and the register-file macro models have a hold time of
 50 ps on every input against a clock-to-output of about 54 ps.
 
-With the 10 ps hold margin the 13-lane core holds 4,466 hold buffers after
-global routing, and detailed routing adds none (``make pnr``, counted by
-the scope of each buffer's instance name in the final database, section
-``hold buffers per unit`` of ``uln_pnr.rpt``):
+The table counts the hold buffers of the 13-lane core by the scope of each
+buffer's instance name in the final database (section ``hold buffers per
+unit`` of ``uln_pnr.rpt``), with the 10 ps hold margin. The first column is
+the earlier layout of the same core RTL (49,138 cells from synthesis in
+both), whose SoC registers were virtual clocks
+with one latency for both corners (320 ps early and 470 ps late for inputs,
+470 ps for outputs), and the second is ``make pnr`` with the reference pin.
+Detailed routing added none in either.
 
 .. list-table::
    :header-rows: 1
 
    * - Scope
-     - Hold buffers
+     - Virtual clocks
+     - Reference pin
    * - channel memory, its bank RAM macro pins included
      - 2,007
+     - 1,596
    * - check-message RAM macro pins
+     - 1,249
      - 1,249
    * - APP RAM macro pins
      - 578
-   * - ports of ``uln_core_top``, nearly all on the paths to output ports
+     - 578
+   * - ports of ``uln_core_top``
      - 440
+     - 7
    * - Q RAM macro pins
+     - 156
      - 156
    * - sign RAM, issue and info RAM
      - 36
+     - 36
+   * - total
+     - 4,466
+     - 3,622
 
-The inputs still need buffers at WC, where the block's tree reaches the
-input registers about 420 to 590 ps after the clock edge but the SoC registers are
-launched with the BC latency of 320 ps, because one latency serves both
-corners.
+With the virtual clocks the output ports failed hold at BC (worst
+-40.2 ps), because their capture clock carried the WC latency at both
+corners, and the inputs needed buffers at WC, where they were launched with
+the BC latency. The reference pin removes both.
 
 Performance
 -----------

@@ -110,7 +110,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Sign-off check | Result | Pass criterion | Make target |
 |---|---|---|---|
 | Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner, older core RTL | 2,871,892 cells, 559,149 um2, 841 macros, worst slack +589.7 ps (`rst_n` to `s_axil_bvalid`), TNS 0, per unit in `doc/architecture.rst` | no negative slack | `make synth` |
-| Layout of one core at 13 lanes, WC and BC | fails on hold at BC. 59,553 standard cells (49,138 from synthesis) and 19 macros, every one of 57,415 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +560.8 ps (WC) and +753.1 ps (BC) with no negative total, worst hold slack +38.4 ps at WC but -40.2 ps at BC (total -6,131.7 ps) on 246 output ports, reset tree of 13 buffers | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
+| Layout of one core at 13 lanes, WC and BC | passes. 58,710 standard cells (49,138 from synthesis) and 19 macros, every one of 56,572 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +655.3 ps (WC) and +910.4 ps (BC), worst hold slack +39.3 ps (WC) and +14.8 ps (BC), no negative total at either corner, worst output setup slack +749.1 ps at WC, reset tree of 12 buffers, 1 h 16 min of flow with detailed routing at 18.9 GB | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
 | Line and branch coverage of the RTL, cover points | lines 97.3 % (1,198 of 1,231), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 142 of 142 cover points, 115 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
@@ -120,13 +120,13 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | CI on a clean clone with an empty HOME and no standard input | 8 processors, every mutant row run (none from records): 35 min 18 s, 12,879 s user and 818 s system time. Processor time per target and a 2-processor run were not measured on this tree | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
 The coverage, mutant, proof and test figures are those of that
-`.ci/run`. No release is named. Release 1.0 needs `make synth` and
-`make pnr` to pass on the current RTL.
+`.ci/run`. No release is named. Release 1.0 needs `make synth` to pass
+at 384 lanes on the current RTL.
 
 ## Known issues
 
 - The `make synth` figures come from core RTL older than the current one, without the registered APP and sign write controls, the channel read behind the candidate and the lane-dependent widths. The current core RTL has been synthesized at 13 and 32 lanes only.
-- `make pnr` fails on hold at BC on 246 output ports (worst -40.2 ps), while every register and macro path meets hold at both corners. The outputs are captured by a virtual clock with the WC tree latency of 470 ps at both corners (`syn/constraint.sdc`), because a BC latency there would also move the WC setup capture, so at BC their hold requirement is 150 ps stricter than the SDC's own BC tree latency of 320 ps would set. The hold repair after global routing left them at +3 to +8 ps on estimated wires, and the extracted routed wires take about 45 ps more off. The layout takes 3 h 21 min, of which detailed routing is 2 h 29 min at up to 19.6 GB.
+- `syn/constraint.sdc` times the ports against the clock pin of a named register, found in the core under the name it had in `make pnr` and in the top under the name of an older `make synth` netlist. The top's name has not been looked up in a netlist of the current RTL, and the SDC stops the build when it finds none.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
@@ -139,6 +139,8 @@ The coverage, mutant, proof and test figures are those of that
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
+- The run time of `formal_harq_lock_refused` varies with the order pdr meets the flip-flops, from 19 s to 816 s of wall-clock time on this machine, against a limit of 30 minutes of processor time.
+- The issue checker's channel read latency (`CHAN_LATENCY` of `uln_core_issue_chk`) is set by hand to the 2 that `uln_dec_core` gives the channel memory, because the bind cannot see that value.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes, so a change to any file of their hierarchy lengthens CI by that much.
 - `.ci/run` has not been timed on 2 processors on the current tree. On 8 processors with every mutant row run it takes about 13,700 s of processor time, so a 2-processor run depends on the committed kill records, which take off the processor time of the 47 rows they replace.
 - CI elaborates the 32-lane build only, because the 384-lane run takes over a quarter of an hour.
