@@ -113,11 +113,11 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Layout of one core at 13 lanes, WC and BC | passes. 58,710 standard cells (49,138 from synthesis) and 19 macros, every one of 56,572 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +655.3 ps (WC) and +910.4 ps (BC), worst hold slack +39.3 ps (WC) and +14.8 ps (BC), no negative total at either corner, worst output setup slack +749.1 ps at WC, reset tree of 12 buffers, 1 h 16 min of flow with detailed routing at 18.9 GB | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
-| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,198 of 1,231), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 142 of 142 cover points, 115 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,199 of 1,232), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 143 of 143 cover points, 118 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
 | Mutants (deliberate test bugs), 49 rows | 47 run and killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
-| SymbiYosys proofs | 24 tasks of 19 proofs pass | all pass | `make formal` |
-| Unit, model and top-level tests, proofs counted under `make formal` | 145 passed, none failed, none known failing (the 115 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
-| CI on a clean clone with an empty HOME and no standard input | 8 processors, every mutant row run (none from records): 35 min 18 s, 12,879 s user and 818 s system time. Processor time per target and a 2-processor run were not measured on this tree | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| SymbiYosys proofs | 25 tasks of 20 proofs pass | all pass | `make formal` |
+| Unit, model and top-level tests, proofs counted under `make formal` | 148 passed, none failed, none known failing (the 118 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
+| CI on a clean clone with an empty HOME and no standard input | 8 processors, every mutant row run (none from records): 14 min 47 s, 6,092 s user and 585 s system time | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
 The coverage, mutant, proof and test figures are those of that
 `.ci/run`. No release is named. Release 1.0 needs `make synth` to pass
