@@ -117,7 +117,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Mutants (deliberate test bugs), 49 rows | 47 run and killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
 | SymbiYosys proofs | 25 tasks of 20 proofs pass | all pass | `make formal` |
 | Unit, model and top-level tests, proofs counted under `make formal` | 148 passed, none failed, none known failing (the 118 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
-| CI on a clean clone with an empty HOME and no standard input | 8 processors, every mutant row run (none from records): 14 min 47 s, 6,092 s user and 585 s system time | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| CI on a clean clone with an empty HOME and no standard input | 2 processors (`taskset -c 0,1`), all 47 killed rows taken from their records: 36 min 56 s, 4,103 s user and 258 s system time. 8 processors with every mutant row run (none from records): 14 min 47 s, 6,092 s user and 585 s system time | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
 The coverage, mutant, proof and test figures are those of that
 `.ci/run`. No release is named. Release 1.0 needs `make synth` to pass
@@ -142,7 +142,6 @@ at 384 lanes on the current RTL.
 - The run time of `formal_harq_lock_refused` varies with the order pdr meets the flip-flops, from 19 s to 816 s of wall-clock time on this machine, against a limit of 30 minutes of processor time.
 - The issue checker's channel read latency (`CHAN_LATENCY` of `uln_core_issue_chk`) is set by hand to the 2 that `uln_dec_core` gives the channel memory, because the bind cannot see that value.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes, so a change to any file of their hierarchy lengthens CI by that much.
-- `.ci/run` has not been timed on 2 processors on the current tree. On 8 processors with every mutant row run it takes about 13,700 s of processor time, so a 2-processor run depends on the committed kill records, which take off the processor time of the 47 rows they replace.
 - CI elaborates the 32-lane build only, because the 384-lane run takes over a quarter of an hour.
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
