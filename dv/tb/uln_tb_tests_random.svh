@@ -94,14 +94,17 @@
   // waits behind a job of its ring that waits for its process.
   task automatic random_ready(uln_tb_random_item item, output bit ready);
     uln_tb_random_item earlier = item.earlier;
-    bit [31:0] seq;
     ready = 0;
     if (earlier == null) ready = 1;
     else if (earlier.job.posted && earlier.job.done) ready = 1;
-    else if (earlier.job.posted && earlier.overlap) begin
-      env.read_ring(earlier.job.queue_id, "ULN_RING_SEQ", seq);
-      ready = 16'(seq[15:0] - 16'(earlier.job.seq) - 16'd1) < 16'h8000;
-    end
+    else if (earlier.job.posted && earlier.overlap) random_copied(earlier.job, ready);
+  endtask
+
+  // the ring's SEQ has passed the job, so its descriptor is in a slot
+  task automatic random_copied(uln_tb_job job, output bit copied);
+    bit [31:0] seq;
+    env.read_ring(job.queue_id, "ULN_RING_SEQ", seq);
+    copied = 16'(seq[15:0] - 16'(job.seq) - 16'd1) < 16'h8000;
   endtask
 
   task automatic random_post(uln_tb_random_item item);
@@ -153,12 +156,8 @@
         env.wait_cycles(item.abort_delay % 400);
       end
       "copied": begin
-        bit [31:0] seq;
         bit copied = 0;
-        while (!copied && !job.done && env.cycle() - start < 400_000) begin
-          env.read_ring(job.queue_id, "ULN_RING_SEQ", seq);
-          copied = 16'(seq[15:0] - 16'(job.seq) - 16'd1) < 16'h8000;
-        end
+        while (!copied && !job.done && env.cycle() - start < 400_000) random_copied(job, copied);
         env.wait_cycles(item.abort_delay);
       end
       "writeback": begin
