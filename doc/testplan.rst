@@ -269,9 +269,11 @@ the simulator exits with 0 and prints ``PASS``. Its log is
 ``build/tb_<name>/sim.log``. Every run uses ``+verilator+seed+7`` unless its
 row below names another seed.
 Every run also reads ``build/model/code_sizes.txt`` through ``+code_sizes``.
-The model writes the lifting sizes and the row and column counts of both base
-graphs there from py3gpp, and the testbench segments every transport block
-with them. A run without that file stops with an error. Descriptor fields and
+The model writes the lifting sizes, the lifting-size sets and the row and column
+counts of both base graphs there from py3gpp, and the testbench segments every
+transport block with them. The ``core_lanes32``, ``core_bg1_z384`` and
+``datapath_shifter`` unit benches read the same file through the same loader.
+A run without that file stops with an error. Descriptor fields and
 record fields take their positions from ``include/uln_regs.h``.
 A ``$error`` or ``$fatal`` at elaboration, such as a failed parameter check,
 stops every simulation build (``-Werror-USERERROR -Werror-USERFATAL``), the
@@ -1236,7 +1238,7 @@ a generator.
      - Every block of its case set with random latency, backpressure and error flags, the hand-worked repetition cases, reset with blocks in flight and a command in the first cycle after it, and the fill times in the architecture chapter.
    * - ``datapath_shifter``
      - cyclic shifter
-     - Every lifting size a times 2 to the j and arbitrary sizes, with size and shift changing on every column, for each stage count.
+     - Every lifting size up to the lanes, set by set as the code sizes file lists them, and arbitrary sizes, with size and shift changing on every column, for each stage count.
    * - ``datapath_cnu``
      - minimum search and update
      - Layers of uniform, corner, tied, first-sweep and large values against the reference arithmetic of the numerics chapter, and its worked example.

@@ -14,7 +14,6 @@ import sys
 import numpy as np
 
 COMMAND = "python3 scripts/gen_code_rom.py (make code-rom)"
-NUM_SETS = 8
 INFO_COLS = {1: 22, 2: 10}
 CORE_LAYERS = 4
 SEED = 1
@@ -43,9 +42,10 @@ ENC_PARITY_READ_GAP = 4
 def load_code():
     encode = importlib.import_module("py3gpp.nrLDPCEncode")
     dlsch = importlib.import_module("py3gpp.nrDLSCHInfo")
+    sets = dlsch.getZarray()
     graphs = {}
     for bg in (1, 2):
-        mats = [np.asarray(encode._load_basegraph(i_ls, bg)) for i_ls in range(NUM_SETS)]
+        mats = [np.asarray(encode._load_basegraph(i_ls, bg)) for i_ls in range(len(sets))]
         rows, cols = mats[0].shape
         layers = []
         for row in range(rows):
@@ -56,7 +56,7 @@ def load_code():
             layers.append(edges)
         graphs[bg] = {"rows": rows, "cols": cols, "layers": layers}
     lifts = []
-    for set_idx, sizes in enumerate(dlsch.getZarray()):
+    for set_idx, sizes in enumerate(sets):
         a = sizes[0]
         for zc in sizes:
             j = (zc // a).bit_length() - 1
@@ -325,7 +325,8 @@ def write_package(path, graphs, lifts, schedules, predicted, programs):
                 f"  localparam logic [8:0] {name}_EDGE_WRITE_INDEX [{name}_EDGES] = {sv_array(write_index)};"]
         shifts = ["'{" + ", ".join(str(v) for v in e[1]) + "}" for layer in layers for e in layer]
         rows = ",\n      ".join(", ".join(shifts[i:i + 4]) for i in range(0, len(shifts), 4))
-        out += [f"  localparam logic [8:0] {name}_EDGE_SHIFT [{name}_EDGES][8] = '{{\n      {rows}\n  }};", ""]
+        num_sets = len(layers[0][0][1])
+        out += [f"  localparam logic [8:0] {name}_EDGE_SHIFT [{name}_EDGES][{num_sets}] = '{{\n      {rows}\n  }};", ""]
         odd_edge, steps = programs[bg]
         out += [f"  // base graph {bg} encoder steps, the parity column given at the last step of each job",
                 f"  localparam int unsigned {name}_ENC_STEPS = {len(steps)};",

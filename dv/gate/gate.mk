@@ -41,8 +41,9 @@ pnr-gate-synth:
 # the same blocks on the RTL core at the layout's lane count, in Verilator
 .PHONY: pnr-rtl
 pnr-rtl:
-	$(MAKE) --no-print-directory $(BUILD)/pnr_rtl/Vtb_core
+	$(MAKE) --no-print-directory $(MODEL_CODE_SIZES) $(BUILD)/pnr_rtl/Vtb_core
 	$(call core_tb_run,pnr_rtl,+blocks=$(GATE_BLOCKS))
 
-$(BUILD)/pnr_rtl/Vtb_core: dv/unit/core/tb_core.sv $(shell $(PYTHON) scripts/flist.py rtl/uln.f) $(shell cat rtl/core/datapath.f rtl/core/core.f)
+$(BUILD)/pnr_rtl/Vtb_core: dv/tb/uln_tb_code_pkg.sv dv/unit/core/tb_core.sv dv/tb/uln_tb_dpi.c include/uln_regs.h \
+    $(shell $(PYTHON) scripts/flist.py rtl/uln.f) $(shell cat rtl/core/datapath.f rtl/core/core.f)
 	$(call core_tb_build,$(PNR_LANES))

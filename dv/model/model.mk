@@ -4,7 +4,8 @@ MODEL_SRC := $(wildcard $(MODEL_DIR)/*.py)
 # vectors follow the layer order of the generated schedule once it exists
 MODEL_SCHEDULE := $(wildcard rtl/core/uln_code_schedule.txt)
 MODEL_CASES := $(addprefix dv/tests/cases/,encode.vec lanes32.vec lanes32.blk lanes32.rr large.vec large.blk large.rr)
-# lifting sizes and base graph sizes that the top-level testbench reads at every run
+# lifting sizes, their sets and base graph sizes that the top-level testbench and the core and
+# shifter unit benches read at every run
 MODEL_CODE_SIZES := $(MODEL_BUILD)/code_sizes.txt
 
 .PHONY: vectors model-cases fer harq-gain model-tune model-retry run-model_check

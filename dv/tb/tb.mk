@@ -1,5 +1,5 @@
 TB_DIR := dv/tb
-TB_SOURCES := $(addprefix $(TB_DIR)/,uln_tb_pkg.sv uln_tb_axi_if.sv uln_tb_axil_if.sv \
+TB_SOURCES := $(addprefix $(TB_DIR)/,uln_tb_code_pkg.sv uln_tb_pkg.sv uln_tb_axi_if.sv uln_tb_axil_if.sv \
 	uln_tb_axi_mem.sv uln_tb_axi_chk.sv uln_tb_axil_chk.sv uln_tb_bind.sv uln_tb_design_probe.sv \
 	uln_tb_top.sv uln_tb_dpi.c uln_tb_cover.sv uln_tb_cover_bind.sv)
 TB_DEPS = $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c include/*.h rtl/*.f rtl/*/*.f \

@@ -625,6 +625,12 @@ static int lifting_count;
 static long long graph_rows[2];
 static long long graph_cols[2];
 
+/* lifting-size sets, indexed by size and by set; a size that no set line names has set -1 */
+#define MAX_LIFTING 1024
+static int lifting_set_of[MAX_LIFTING];
+static int set_base[MAX_LIFTING];
+static int set_count;
+
 static int parse_lifting(char *text, const char *where) {
   char *save = NULL;
   lifting_count = 0;
@@ -647,6 +653,53 @@ static int parse_lifting(char *text, const char *where) {
   return 0;
 }
 
+/* "set <index> <sizes>", sets numbered from 0 in order, sizes ascending, no size in two sets */
+static int parse_set(char *text, const char *where) {
+  char *save = NULL;
+  char *tok = strtok_r(text, " \t\r\n", &save);
+  char *end = NULL;
+  long index = tok ? strtol(tok, &end, 10) : -1;
+  if (!tok || end == tok || *end || index != set_count || set_count >= MAX_LIFTING) {
+    snprintf(load_error, sizeof(load_error), "%s: set index '%s' out of order", where, tok ? tok : "");
+    return -1;
+  }
+  long previous = 0;
+  for (tok = strtok_r(NULL, " \t\r\n", &save); tok; tok = strtok_r(NULL, " \t\r\n", &save)) {
+    long z = strtol(tok, &end, 10);
+    if (end == tok || *end || z <= previous || z >= MAX_LIFTING || lifting_set_of[z] >= 0) {
+      snprintf(load_error, sizeof(load_error), "%s: set size '%s' out of order or repeated", where, tok);
+      return -1;
+    }
+    if (!previous) set_base[set_count] = (int)z;
+    lifting_set_of[z] = set_count;
+    previous = z;
+  }
+  if (!previous) {
+    snprintf(load_error, sizeof(load_error), "%s: empty set", where);
+    return -1;
+  }
+  set_count++;
+  return 0;
+}
+
+/* every lifting size in exactly one set, and no set size outside the lifting line */
+static int check_sets(const char *path) {
+  int named = 0;
+  for (int z = 0; z < MAX_LIFTING; z++) named += lifting_set_of[z] >= 0;
+  for (int i = 0; i < lifting_count; i++) {
+    if (lifting[i] >= MAX_LIFTING || lifting_set_of[lifting[i]] < 0) {
+      snprintf(load_error, sizeof(load_error), "%s: lifting size %d is in no set", path, lifting[i]);
+      return -1;
+    }
+  }
+  if (named != lifting_count) {
+    snprintf(load_error, sizeof(load_error), "%s: the sets hold %d sizes, the lifting line %d", path,
+             named, lifting_count);
+    return -1;
+  }
+  return 0;
+}
+
 /* returns 0, or -1 with uln_tb_load_error set; a failed load leaves no sizes behind */
 int uln_tb_code_load(const char *path) {
   FILE *f = fopen(path, "r");
@@ -662,6 +715,8 @@ int uln_tb_code_load(const char *path) {
   int graph_seen[2] = {0, 0};
   int status = -1;
   lifting_count = 0;
+  set_count = 0;
+  for (int z = 0; z < MAX_LIFTING; z++) lifting_set_of[z] = -1;
 
   while (fgets(line, (int)sizeof(line), f)) {
     line_no++;
@@ -689,6 +744,8 @@ int uln_tb_code_load(const char *path) {
         goto done;
       }
       if (parse_lifting(after, where)) goto done;
+    } else if (!strcmp(rest, "set")) {
+      if (parse_set(after, where)) goto done;
     } else if (!strcmp(rest, "graph")) {
       long long values[GRAPH_KEYS];
       if (parse_pairs(after, graph_keys, GRAPH_KEYS, values, where)) goto done;
@@ -705,14 +762,18 @@ int uln_tb_code_load(const char *path) {
       goto done;
     }
   }
-  if (!header_seen || !lifting_seen || !graph_seen[0] || !graph_seen[1]) {
-    snprintf(load_error, sizeof(load_error), "%s: the generator line, the lifting sizes or a graph is missing",
-             path);
+  if (!header_seen || !lifting_seen || !set_count || !graph_seen[0] || !graph_seen[1]) {
+    snprintf(load_error, sizeof(load_error),
+             "%s: the generator line, the lifting sizes, the sets or a graph is missing", path);
     goto done;
   }
+  if (check_sets(path)) goto done;
   status = 0;
 done:
-  if (status) lifting_count = 0;
+  if (status) {
+    lifting_count = 0;
+    set_count = 0;
+  }
   fclose(f);
   return status;
 }
@@ -734,6 +795,34 @@ int uln_tb_lifting_min(void) {
 int uln_tb_lifting_max(void) {
   need_code();
   return lifting[lifting_count - 1];
+}
+
+int uln_tb_lifting_count(void) {
+  need_code();
+  return lifting_count;
+}
+
+/* the index-th size in ascending order */
+int uln_tb_lifting_size(int index) {
+  need_code();
+  return index >= 0 && index < lifting_count ? lifting[index] : -1;
+}
+
+int uln_tb_set_count(void) {
+  need_code();
+  return set_count;
+}
+
+/* set holding zc, or -1 when zc is not a lifting size */
+int uln_tb_lifting_set(int zc) {
+  need_code();
+  return zc >= 0 && zc < MAX_LIFTING ? lifting_set_of[zc] : -1;
+}
+
+/* smallest size of a set, the a of Zc = a * 2^j, or -1 for no such set */
+int uln_tb_set_base(int set) {
+  need_code();
+  return set >= 0 && set < set_count ? set_base[set] : -1;
 }
 
 /* what is "rows", "cols" or "info", the systematic columns */

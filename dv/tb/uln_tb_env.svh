@@ -68,9 +68,7 @@ class uln_tb_env;
   int unsigned poll_gap = 40;
 
   function new(uln_tb_axil axil, int lanes, int slots, bit encoder_en, bit harq_en, bit retry_en);
-    string code_sizes;
-    if (!$value$plusargs("code_sizes=%s", code_sizes)) $fatal(1, "FAIL: no +code_sizes=<file>");
-    if (uln_tb_code_load(code_sizes) != 0) $fatal(1, "FAIL: code sizes: %s", uln_tb_load_error());
+    code_sizes_load();
 
     this.axil = axil;
     this.lanes = lanes;

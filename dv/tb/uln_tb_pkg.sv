@@ -2,6 +2,7 @@
 
 package uln_tb_pkg;
   import uln_pkg::*;
+  import uln_tb_code_pkg::*;
 
   localparam int AXI_IDS = 1 << AXI_ID_W;
 
@@ -31,20 +32,7 @@ package uln_tb_pkg;
     input int unsigned word,
     input string name
   );
-  import "DPI-C" function int uln_tb_code_load(input string path);
-  import "DPI-C" function int uln_tb_lifting_min();
-  import "DPI-C" function int uln_tb_lifting_max();
-  import "DPI-C" function int uln_tb_graph(
-    input int bg2,
-    input string what
-  );
-  import "DPI-C" function longint uln_tb_segment(
-    input longint tbs,
-    input int bg2,
-    input string what
-  );
   import "DPI-C" function int uln_tb_vec_load(input string path);
-  import "DPI-C" function string uln_tb_load_error();
   import "DPI-C" function int uln_tb_vec_count();
   import "DPI-C" function string uln_tb_vec_source(input int job);
   import "DPI-C" function longint uln_tb_vec_field(

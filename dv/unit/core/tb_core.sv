@@ -99,19 +99,6 @@ module tb_core
     return 0;
   endfunction
 
-  function automatic void lift_split(input int zc, output int a, output int j);
-    a = zc;
-    j = 0;
-    while (a % 2 == 0 && a > 15) begin
-      a = a / 2;
-      j++;
-    end
-    while (a % 2 == 0 && !(a inside {2, 3, 5, 7, 9, 11, 13, 15})) begin
-      a = a / 2;
-      j++;
-    end
-  endfunction
-
   function automatic string next_word(ref string line);
     int start;
     int stop;
@@ -150,7 +137,11 @@ module tb_core
         blk.params.bg2 = field(line, "bg2") != 0;
         blk.params.zc = ZC_W'(field(line, "zc"));
         blk.params.set_idx = SET_W'(field(line, "set"));
-        lift_split(field(line, "zc"), a, j);
+        uln_tb_code_pkg::lift_split(field(line, "zc"), a, j);
+        if (uln_tb_code_pkg::uln_tb_lifting_set(field(line, "zc")) != field(line, "set")) begin
+          $fatal(1, "FAIL: set %0d of Zc %0d differs from the code sizes file", field(line, "set"),
+                 field(line, "zc"));
+        end
         blk.params.zc_a = 4'(a);
         blk.params.zc_j = 3'(j);
         blk.params.k_prime = K_W'(field(line, "kprime"));
@@ -381,6 +372,7 @@ module tb_core
     ctl.res_rd_en = 1'b0;
     ctl.res_rd_col = '0;
     ctl.res_done = 1'b0;
+    uln_tb_code_pkg::code_sizes_load();
     if (!$value$plusargs("blocks=%s", path)) begin
       $fatal(1, "FAIL: no +blocks=<file>");
     end

@@ -10,13 +10,20 @@ DATAPATH_COMMON := dv/unit/datapath/bench_pkg.sv dv/unit/datapath/bench_clock.sv
   dv/unit/datapath/bench_verdict.sv
 DATAPATH_TB := dv/unit/datapath/tb_datapath.sv
 
+# the shifter bench takes its lifting sizes from the model's code sizes file through the top-level
+# testbench's loader
+DATAPATH_REF_shifter := dv/tb/uln_tb_code_pkg.sv
+DATAPATH_DPI_shifter := dv/tb/uln_tb_dpi.c include/uln_regs.h
+DATAPATH_RUN_shifter := $(MODEL_CODE_SIZES)
+DATAPATH_ARGS_shifter := +code_sizes=$(MODEL_CODE_SIZES)
+
 # seed of each 32-lane bench, the 384-lane bench taking the seed 10 above
 DATAPATH_SEED_shifter := 1
 DATAPATH_SEED_cnu := 2
 DATAPATH_SEED_chan := 3
 
 # keep lane loops rolled and skip C++ optimisation because the compile outlasts these short runs
-DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0
+DATAPATH_VFLAGS := --unroll-count 4 -CFLAGS -O0 -CFLAGS -I$(CURDIR)/include
 
 TESTS += datapath_shifter datapath_cnu datapath_chan
 
@@ -27,19 +34,20 @@ TESTS += datapath_shifter datapath_cnu datapath_chan
 # the mutant runs leave the large one out
 # $(1) unit, $(2) build name, $(3) verilator options
 define datapath_test
-$(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1)) $(DATAPATH_COMMON) \
-    dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_TB)
+$(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1): $(DATAPATH_SOURCES) $(DATAPATH_REF_$(1)) $(DATAPATH_DPI_$(1)) \
+    $(DATAPATH_COMMON) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_TB)
 	@mkdir -p $(DATAPATH_BUILD)
 	$(VERILATOR) $(VFLAGS) $(DATAPATH_BUILD)/$(2) $(DATAPATH_VFLAGS) $(3) $(addprefix -f ,$(DATAPATH_LISTS)) \
 	  $(DATAPATH_COMMON) $(DATAPATH_REF_$(1)) dv/unit/datapath/datapath_$(1)_bench.sv $(DATAPATH_TB) \
+	  $(filter %.c,$(DATAPATH_DPI_$(1))) \
 	  -DDATAPATH_BENCH=datapath_$(1)_bench -GSEED=$(DATAPATH_SEED_$(1)) --top-module tb_datapath \
 	  -o Vtb_datapath_$(1) > $(DATAPATH_BUILD)/$(2).build.log 2>&1 \
 	  || { tail -n 30 $(DATAPATH_BUILD)/$(2).build.log; exit 1; }
 
 build-datapath_$(2): $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1)
 
-run-datapath_$(2): $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1)
-	set -o pipefail; $$< +verilator+quiet $(UNIT_PLUSARGS) | tee $(DATAPATH_BUILD)/$(2).log
+run-datapath_$(2): $(DATAPATH_BUILD)/$(2)/Vtb_datapath_$(1) $(DATAPATH_RUN_$(1))
+	set -o pipefail; $$< +verilator+quiet $(DATAPATH_ARGS_$(1)) $(UNIT_PLUSARGS) | tee $(DATAPATH_BUILD)/$(2).log
 	grep -qx PASS $(DATAPATH_BUILD)/$(2).log
 endef
 

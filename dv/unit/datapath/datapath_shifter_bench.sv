@@ -154,15 +154,19 @@ module datapath_shifter_bench
     in_zc = ZC_W'(2);
     in_tag = '0;
 
-    // lifting sizes a * 2^j of every set, then arbitrary sizes
+    // lifting sizes of every set up to the lanes, then arbitrary sizes
     foreach (checked[variant]) checked[variant] = 0;
-    for (int unsigned a = 2; a <= 15; a++) begin
-      if (a == 2 || a % 2 == 1) begin
-        for (int unsigned zc = a; zc <= LANES; zc *= 2) begin
+    uln_tb_code_pkg::code_sizes_load();
+    for (int set = 0; set < uln_tb_code_pkg::uln_tb_set_count(); set++) begin
+      for (int index = 0; index < uln_tb_code_pkg::uln_tb_lifting_count(); index++) begin
+        int zc;
+        zc = uln_tb_code_pkg::uln_tb_lifting_size(index);
+        if (uln_tb_code_pkg::uln_tb_lifting_set(zc) == set && zc <= int'(LANES)) begin
           zc_list.push_back(zc);
         end
       end
     end
+    if (zc_list.size() == 0) report("no lifting size fits the lanes");
     zc_list.push_back(LANES);
     zc_list.push_back(LANES - 1);
     for (int unsigned count = 0; count < RANDOM_ZC; count++) begin

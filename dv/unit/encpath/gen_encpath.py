@@ -78,15 +78,11 @@ CASES = [
 ]
 
 
+# Zc = a * 2^j, a being the smallest size of the set that holds Zc
 def zc_factors(zc):
-    j = 0
-    while zc % 2 == 0 and zc > 15:
-        zc //= 2
-        j += 1
-    while zc % 2 == 0 and zc not in (2, 3, 5, 7, 9, 11, 13, 15):
-        zc //= 2
-        j += 1
-    return zc, j
+    a = min(code.lifting_sets()[code.set_index(zc)])
+    j = (zc // a).bit_length() - 1
+    return a, j
 
 
 def column_words(word, zc, cols):
