@@ -11,10 +11,6 @@ from py3gpp.nrLDPCEncode import _load_basegraph
 REPO_ROOT = pathlib.Path(__file__).resolve().parents[2]
 SCHEDULE_FILE = REPO_ROOT / "rtl" / "core" / "uln_code_schedule.txt"
 
-ROWS = {1: 46, 2: 42}
-COLS = {1: 68, 2: 52}
-INFO_COLS = {1: 22, 2: 10}
-KCB = {1: 8448, 2: 3840}
 CORE_LAYERS = 4
 
 
@@ -25,6 +21,13 @@ def lifting_sets():
 @functools.lru_cache(maxsize=None)
 def lifting_sizes():
     return sorted(z for s in lifting_sets() for z in s)
+
+
+# graph dimensions from py3gpp's tables, which have the same shape for every set
+ROWS = {bg: _load_basegraph(0, bg).shape[0] for bg in (1, 2)}
+COLS = {bg: _load_basegraph(0, bg).shape[1] for bg in (1, 2)}
+INFO_COLS = {bg: COLS[bg] - ROWS[bg] for bg in (1, 2)}
+KCB = {bg: INFO_COLS[bg] * lifting_sizes()[-1] for bg in (1, 2)}
 
 
 def set_index(zc):

@@ -5,7 +5,8 @@ from . import code
 
 # k0 numerators of the redundancy versions, over 66 (bg 1) or 50 (bg 2)
 K0_NUMERATOR = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
-NCB_COLS = {1: 66, 2: 50}
+# the first two columns are punctured
+NCB_COLS = {bg: code.COLS[bg] - 2 for bg in (1, 2)}
 
 
 @dataclasses.dataclass
