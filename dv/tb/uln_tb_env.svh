@@ -40,6 +40,8 @@ class uln_tb_env;
 
   // address space, placed across the 8 GB line to carry into the high address word
   longint unsigned heap = 64'h0001_FFFF_C000;
+  localparam longint unsigned ADDR_SPACE = 64'd1 << AXI_ADDR_W;
+  localparam longint unsigned ANYWHERE = '1;
   uln_tb_region unused_region;
 
   // rings as software sees them
@@ -358,10 +360,27 @@ class uln_tb_env;
     return start;
   endfunction
 
+  // A placement past the 48-bit space stops the test, because the design's address would wrap
+  // where the testbench's does not.
+  function void check_space(longint unsigned base, longint unsigned bytes, string what);
+    if (base >= ADDR_SPACE || bytes > ADDR_SPACE - base)
+      $fatal(1, "FAIL: %s at 0x%0h, %0d bytes, leaves the 48-bit address space", what, base, bytes);
+  endfunction
+
+  // a buffer of a job at the address the test placed it, or from the heap
+  function longint unsigned job_buffer(uln_tb_job job, string kind, longint unsigned bytes,
+                                       int align = -1);
+    longint unsigned addr = job.placed.exists(kind) ? job.placed[kind] : alloc(bytes, align);
+    check_space(addr, bytes, {job.name(), " ", kind});
+    return addr;
+  endfunction
+
   // rings
-  task automatic setup_cpl(int size);
+  task automatic setup_cpl(int size, longint unsigned base = ANYWHERE);
     cpl_size = size;
-    cpl_base = alloc_aligned(32 * size, 32);
+    cpl_base = base == ANYWHERE ? alloc_aligned(32 * size, 32) : base;
+    check_space(cpl_base, 32 * size, "completion ring");
+    if (cpl_base % 32 != 0) $fatal(1, "FAIL: completion ring base 0x%0h is not aligned", cpl_base);
     cpl_cons = 0;
     if (cpl_region != null) seal_region(cpl_region);
     cpl_region = data_mem.add_region("completion ring", cpl_base, 32 * size, 1);
@@ -372,9 +391,12 @@ class uln_tb_env;
     write_reg("ULN_REG_CPL_CTRL", hdr("ULN_RING_CTRL_ENABLE"));
   endtask
 
-  task automatic setup_ring(int ring, int size);
+  task automatic setup_ring(int ring, int size, longint unsigned base = ANYWHERE);
     ring_size[ring] = size;
-    ring_base[ring] = alloc_aligned(64 * size, 64);
+    ring_base[ring] = base == ANYWHERE ? alloc_aligned(64 * size, 64) : base;
+    check_space(ring_base[ring], 64 * size, $sformatf("ring %0d", ring));
+    if (ring_base[ring] % 64 != 0)
+      $fatal(1, "FAIL: ring %0d base 0x%0h is not aligned", ring, ring_base[ring]);
     ring_prod[ring] = 0;
     ring_cons[ring] = 0;
     ring_seq[ring]  = 0;
@@ -414,6 +436,9 @@ class uln_tb_env;
   // carry into the high word
   task automatic setup_harq(longint unsigned base = 64'h0000_0000_FFF8_0000,
                             longint unsigned stride = 64'h0000_0000_0001_A9C0);
+    check_space(base, 64, "HARQ base");
+    if (base % 64 != 0 || stride % 64 != 0 || stride >> 32 != 0)
+      $fatal(1, "FAIL: HARQ base 0x%0h or stride 0x%0h does not fit its registers", base, stride);
     harq_base = base;
     harq_stride = stride;
     harq_mem.confined = 1;
@@ -428,6 +453,8 @@ class uln_tb_env;
     job.harq_addr = harq_base + longint'(job.value("harq_pid")) * harq_stride;
     job.harq_process = int'(job.value("harq_pid"));
     if (job.no_data || !harq_en) return;
+    check_space(job.harq_addr, longint'(job.vec.c) * job.vec.soft_stride(), {
+                job.name(), " soft buffer"});
     for (int r = 0; r < job.vec.c; r++) begin
       job.harq_regions.push_back(harq_mem.add_region(
                                  $sformatf(
@@ -525,18 +552,18 @@ class uln_tb_env;
     // buffers
     if (job.in_data.size() == 0) job.in_data = job.vec.llr;
     job.in_bytes = job.in_data.size();
-    job.in_addr  = alloc(job.in_bytes, job.in_align);
+    job.in_addr  = job_buffer(job, "in", job.in_bytes, job.in_align);
     data_mem.write_bytes(job.in_addr, job.in_data);
     job.in_region =
         data_mem.add_region({job.name(), " input"}, job.in_addr, job.in_bytes, 0, job.no_data);
     if (job.value("op") == 2) job.out_bytes = int'((job.value("g") + 7) / 8);
     else job.out_bytes = int'(job.vec.get("tbs") / 8);
-    job.out_addr = alloc(job.out_bytes, job.out_align);
+    job.out_addr = job_buffer(job, "out", job.out_bytes, job.out_align);
     job.out_region = data_mem.add_region({job.name(), " output"}, job.out_addr, job.out_bytes,
                                          !job.no_data, job.no_data);
     if (job.value("csi") != 0) begin
       job.csi_bytes = job.vec.csi.size();
-      job.csi_addr  = alloc(job.csi_bytes);
+      job.csi_addr  = job_buffer(job, "csi", job.csi_bytes);
       data_mem.write_bytes(job.csi_addr, job.vec.csi);
       job.csi_region =
           data_mem.add_region({job.name(), " csi"}, job.csi_addr, job.csi_bytes, 0, job.no_data);
@@ -546,7 +573,7 @@ class uln_tb_env;
     // an encode job writes no reports, so its REPORT bit leaves the address on the guarded region
     if (job.value("report") != 0 && job.value("op") != 2) begin
       job.report_bytes = 4 * job.vec.c;
-      job.report_addr = alloc(job.report_bytes);
+      job.report_addr = job_buffer(job, "report", job.report_bytes);
       job.report_region = data_mem.add_region({job.name(), " reports"}, job.report_addr,
                                               job.report_bytes, !job.no_data, job.no_data);
     end else begin

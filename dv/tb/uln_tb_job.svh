@@ -156,6 +156,9 @@ class uln_tb_job;
   int out_align = -1;
   byte unsigned in_data[];
 
+  // buffers a test places itself, by kind (in, out, csi, report)
+  longint unsigned placed[string];
+
   // memory
   longint unsigned in_addr;
   longint unsigned out_addr;

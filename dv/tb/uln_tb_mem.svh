@@ -125,10 +125,12 @@ class uln_tb_mem;
   endfunction
 
   // contents
+  // the line number is folded in whole, so that lines apart only in address bits 47 to 38 differ
   static function bit [AXI_DATA_W-1:0] fill_line(longint unsigned line);
     bit [AXI_DATA_W-1:0] value;
     for (int i = 0; i < AXI_DATA_W / 32; i++) begin
-      value[32*i+:32] = 32'(line * 32'h9E37_79B9) ^ 32'(i * 32'h85EB_CA6B) ^ 32'hA5A5_5A5A;
+      value[32*i+:32] = 32'(line * 32'h9E37_79B9) ^ 32'((line >> 32) * 32'hC2B2_AE35) ^
+          32'(i * 32'h85EB_CA6B) ^ 32'hA5A5_5A5A;
     end
     return value;
   endfunction
