@@ -72,7 +72,11 @@ Buffers of each job are placed at random byte alignment in their own 64-byte
 lines, starting just below the 8 GB boundary so that addresses carry into
 the high word. Ring and completion ring bases are aligned as their registers
 require. Unused CSI and report addresses of a descriptor point at a guarded
-region.
+region. A test can instead place any ring, completion ring or job buffer at an
+address of its own. A placement that would reach past the 48-bit address space
+stops the test, because the specification does not say what the design does
+there. The pattern of unwritten memory depends on every bit of the line
+address.
 
 Checks on every test
 --------------------
@@ -753,6 +757,11 @@ bare build or the build without retry.
      - A first transmission on process 50 (no reports, one payload beat) with its combining job waiting in another ring. The payload write response is held, the data master's address channel is stopped, and a job on process 51 is posted until its payload address is presented. The payload response is then released, so the record is issued while its address cannot be presented. The combining job must read the process before any completion address appears, and the read must fall after the holder's last response and before its record address. All three jobs must match the model, the window count must be non-zero and the invalid-process table must stay empty.
      - combining job dispatched between the holder's record issue and its record address
      - HARQ ownership (the hold ends at the issue of the record)
+   * - ``tb_high_addr``
+     - 32
+     - Every placement lies above 2^34, in three groups whose address bits 47 to 34 are all ones, 0x2AAA and 0x1555. The completion ring ends at the top of the 48-bit space, and of three descriptor rings two cross a 4 GB line. Two CSI decodes, a HARQ first transmission and its combination on each of three processes, and two encodes have every buffer start inside a 64-byte word, eleven of them across a 4 GB line and one of those across the carry into bit 35. HARQ_STRIDE 0xFFFF_F040 puts the soft block of process 1 across a 4 GB line and two processes numbered in the tens of thousands in the other two groups. Both masters run with random ready and latency, and every other descriptor has noise in address bits 63 to 48. The base registers read back whole, every record, payload, report and soft buffer matches the model, and the invalid-process table stays empty. Every burst must lie above 2^34 and inside a placed buffer, each of bits 47 to 34 must be seen 1 and 0 in each direction of both masters, and every buffer across a 4 GB line must be reached on both sides of it.
+     -
+     - 48-bit addresses on both masters
    * - ``tb_reset_first_cycle``
      - 32
      - With random ready and latency on both masters, HARQ first transmissions and decode jobs run until a data write burst is half done with data reads open, and an AXI-Lite write and read have been taken and are waiting for their responses. ``rst_n`` is pulled low for 3 cycles, and in a second round, with a HARQ write burst half done, for 1 cycle. No AXI-Lite ready or response is high in reset. In the first cycle with ``rst_n`` high a read of ARB_WEIGHT_LO and a write of ARB_WEIGHT_HI are presented, and ``arready``, ``awready`` and ``wready`` must all be high in that cycle. The read returns the reset value, the write takes effect, every other register holds its reset value, no burst follows for 500 cycles, and HARQ and decode jobs then match the model.

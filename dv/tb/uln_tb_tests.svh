@@ -50,6 +50,7 @@ class uln_tb_tests;
         if (!found) run_numerics(name, found);
         if (!found) run_random(name, found);
         if (!found) run_reset(name, found);
+        if (!found) run_addr(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -70,6 +71,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_random.svh"
   `include "uln_tb_tests_random_reset.svh"
   `include "uln_tb_tests_reset.svh"
+  `include "uln_tb_tests_addr.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);
