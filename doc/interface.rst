@@ -526,6 +526,12 @@ Descriptor
 Reserved fields and address bits 63 to 48 are ignored. Every address may
 have any byte alignment.
 
+A buffer, descriptor ring, completion ring or soft buffer may cross any
+4 GB line. Software must place each of them so that its last byte lies below
+2^48, including HARQ_BASE + p HARQ_STRIDE + C S for every process p in use,
+because the masters carry 48 address bits and an access past the top of that
+space is not specified.
+
 Memory layouts of a decode job:
 
 * LLR buffer: G bytes, one signed LLR per coded bit in transmission order,
