@@ -148,7 +148,7 @@ here.
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
 - The input path loses 13 to 15 percent of its rate at Zc 384 to column splits (`make run-rr_unit`) and moves only 2 LLRs per cycle at Zc 2.
-- `kills.tsv` was not renewed after the latest test and script changes, so CI reruns the mutant rows whose inputs changed.
-- No top-level test sets address bits 47 to 34 of a ring, buffer, completion ring or soft buffer.
-- `tb_core.sv`, `gen_encpath.py` and `datapath_shifter_bench.sv` build the lifting-set bases themselves instead of reading the model's code sizes file.
 - No mutant row plants a fault in `uln_harq_combine.sv`, `uln_harq_region.sv`, the completion, coalescing, queue arbiter and ring fetch units of the front end, `uln_enc_bank.sv`, `uln_enc_pack.sv`, `uln_rm_interleave.sv`, `uln_done_arb.sv`, `uln_blk_split.sv` or `uln_cb_writer.sv`.
+- The reach check of `tb_random_order` (at least one job aborted, one failed by a bus error and one refused as HARQ invalid) depends on the seed: seeds 5623 and 6803 of the same run meet none of its planned bus errors, because every job that carried an error rule was aborted or refused first. Both runs matched the model on every job. The committed seed meets it.
+- New seeds of the random top-level tests reshuffle the same model job set (the stress cases' fixed model seed), so they do not draw new block parameters or LLRs.
+- Only `tb_high_addr` checks that every burst of the data master lies inside a placed buffer. Elsewhere a data read at a wrong address shows only as a data mismatch.
