@@ -403,6 +403,9 @@ class Runner:
                 "CCACHE_NOHASHDIR": "1",
                 # verilator writes the headers just before it compiles them
                 "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+                # a hit through the inode cache hashes a header without opening it, so a header
+                # would be traced only by whichever baseline compiled its file first
+                "CCACHE_NOINODECACHE": "1",
             }
 
     def build(self, test, cwd, log, trace=None):
