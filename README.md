@@ -115,17 +115,20 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Layout of one core at 13 lanes, WC and BC | passes. 58,710 standard cells (49,138 from synthesis) and 19 macros, every one of 56,572 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +655.3 ps (WC) and +910.4 ps (BC), worst hold slack +39.3 ps (WC) and +14.8 ps (BC), no negative total at either corner, worst output setup slack +749.1 ps at WC, reset tree of 12 buffers, 1 h 16 min of flow with detailed routing at 18.9 GB | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
-| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,199 of 1,232), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 143 of 143 cover points, 118 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
-| Mutants (deliberate test bugs), 49 rows | 47 run and killed, M23 and M39 proved equivalent by eqy and waived | all killed, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,199 of 1,232), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 143 of 143 cover points, 139 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
+| Mutants (deliberate test bugs), 49 rows | 47 killed, each taken from its kill record of this tree, M23 and M39 proved equivalent by eqy (stored proofs) and waived | all killed, at most two waived | `make mutants` |
 | SymbiYosys proofs | 25 tasks of 20 proofs pass | all pass | `make formal` |
-| Unit, model and top-level tests, proofs counted under `make formal` | 148 passed, none failed, none known failing (the 118 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
-| CI on a clean clone with an empty HOME and no standard input | 2 processors (`taskset -c 0,1`), all 47 killed rows taken from their records: 36 min 56 s, 4,103 s user and 258 s system time. 8 processors with every mutant row run (none from records): 14 min 47 s, 6,092 s user and 585 s system time | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| Unit, model and top-level tests, proofs counted under `make formal` | 170 passed, none failed, none known failing (the 139 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
+| CI on a clean clone with an empty HOME and no standard input | passes on 2 processors (`taskset -c 0,1`) in 39 min 41 s, 4,477 s user and 240 s system time, with all 47 killed mutant rows taken from their records | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
-The coverage, mutant, proof and test figures are those of that
-`.ci/run`, made before the meeting-point, reset and design-review top-level
-tests and `run-model_ratematch_ref` were added, and not yet repeated. No
-release is named. Release 1.0 needs a `.ci/run` of this tree and its figures
-here.
+## Release
+
+This tree is release 1.0 (VERSION reads 0x00010000). It has every feature
+listed above. `make synth` measured this RTL, and `make pnr` its decoder
+core, whose RTL has not changed since that layout. The `make pnr-gate` and
+`make pnr-gate-synth` runs passed on the netlists of that layout. The test,
+proof, coverage and mutant figures come from the `.ci/run` in the table. The
+known issues below list no missing feature, data corruption or hang.
 
 ## Known issues
 
@@ -141,7 +144,7 @@ here.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
-- The run time of `formal_harq_lock_refused` varies with the order pdr meets the flip-flops, from 19 s to 816 s of wall-clock time in runs of `make formal`, against a limit of 30 minutes of processor time.
+- The run time of `formal_harq_lock_refused` varies with the order pdr meets the flip-flops, from 19 s to 1,035 s of wall-clock time in runs of `make formal`, against a limit of 30 minutes of processor time.
 - The issue checker's channel read latency (`CHAN_LATENCY` of `uln_core_issue_chk`) is set by hand to the 2 that `uln_dec_core` gives the channel memory, because the bind cannot see that value.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes (`make mutants`, recorded in `dv/mutants/proofs.tsv`), so a change to any file of their hierarchy lengthens CI by that much.
 - CI elaborates the 32-lane build only, because the 384-lane run (`make elab ELAB_LANES=384`) takes over a quarter of an hour.
