@@ -360,9 +360,11 @@ class uln_tb_env;
 
   // A placement past the 48-bit space stops the test, because the design's address would wrap
   // where the testbench's does not.
-  function void check_space(longint unsigned base, longint unsigned bytes, string what);
+  function void check_space(longint unsigned base, longint unsigned bytes, string what,
+                            longint unsigned align = 1);
     if (base >= ADDR_SPACE || bytes > ADDR_SPACE - base)
       $fatal(1, "FAIL: %s at 0x%0h, %0d bytes, leaves the 48-bit address space", what, base, bytes);
+    if (base % align != 0) $fatal(1, "FAIL: %s base 0x%0h is not aligned", what, base);
   endfunction
 
   // a buffer of a job at the address the test placed it, or from the heap
@@ -377,8 +379,7 @@ class uln_tb_env;
   task automatic setup_cpl(int size, longint unsigned base = ANYWHERE);
     cpl_size = size;
     cpl_base = base == ANYWHERE ? alloc_aligned(32 * size, 32) : base;
-    check_space(cpl_base, 32 * size, "completion ring");
-    if (cpl_base % 32 != 0) $fatal(1, "FAIL: completion ring base 0x%0h is not aligned", cpl_base);
+    check_space(cpl_base, 32 * size, "completion ring", 32);
     cpl_cons = 0;
     if (cpl_region != null) seal_region(cpl_region);
     cpl_region = data_mem.add_region("completion ring", cpl_base, 32 * size, 1);
@@ -392,9 +393,7 @@ class uln_tb_env;
   task automatic setup_ring(int ring, int size, longint unsigned base = ANYWHERE);
     ring_size[ring] = size;
     ring_base[ring] = base == ANYWHERE ? alloc_aligned(64 * size, 64) : base;
-    check_space(ring_base[ring], 64 * size, $sformatf("ring %0d", ring));
-    if (ring_base[ring] % 64 != 0)
-      $fatal(1, "FAIL: ring %0d base 0x%0h is not aligned", ring, ring_base[ring]);
+    check_space(ring_base[ring], 64 * size, $sformatf("ring %0d", ring), 64);
     ring_prod[ring] = 0;
     ring_cons[ring] = 0;
     ring_seq[ring]  = 0;
