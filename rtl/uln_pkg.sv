@@ -37,6 +37,15 @@ package uln_pkg;
   localparam int unsigned APP_MAX = (1 << (APP_W - 1)) - 1;
   localparam int unsigned CM_MAG_MAX = (1 << CM_MAG_W) - 1;
 
+  // stored soft-buffer formats, selected by HARQ_FORMAT
+  typedef enum logic [1:0] {
+    HARQ_FMT_8BIT = 2'd0,
+    HARQ_FMT_6BIT = 2'd1,
+    HARQ_FMT_4BIT = 2'd2
+  } uln_harq_format_e;
+
+  localparam int unsigned HARQ_FMT_W = 2;
+
   // code dimensions
   localparam int unsigned MAX_ZC = 384;
   localparam int unsigned ZC_W = 9;
@@ -206,6 +215,8 @@ package uln_pkg;
     logic retry_en;
     logic [BLOCK_W-1:0] block;
     logic [BLOCK_W-1:0] blocks;
+    logic [HARQ_FMT_W-1:0] harq_format;
+    logic [N_W-1:0] harq_block_bytes;
   } uln_blk_params_t;
 
   // per-block decode outcome
