@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import channel, code, encoder, job as jobmodel, params, ratematch, reference, vecio
+from . import channel, code, compand, encoder, job as jobmodel, params, ratematch, reference, vecio
 
 # HARQ_STRIDE of the HARQ tests
 HARQ_STRIDE = 0x1A9C0
@@ -428,8 +428,7 @@ def build_bulk(vs):
                       "awgn", 5.0, 4000, blk="throughput.blk")
 
 
-def harq_stored(store, job, seg):
-    return b"".join(store.read(job.harq_pid, r, seg.ncb).astype(np.int8).tobytes() for r in range(seg.c))
+harq_stored = jobmodel.harq_stored
 
 
 def harq_decode(vs, vec, job, llr, store, image=False):
@@ -455,7 +454,7 @@ def harq_ncb_chain(vs, vec, base, steps, snr, salt, store):
             raise AssertionError(f"{job} is refused by descriptor validation")
         llr, _ = channel_llrs(vs, job, snr, salt + 1 + number, payload)
         harq_decode(vs, vec, job, llr, store, image=True)
-        sizes.append((seg.ncb, jobmodel.soft_stride(seg.ncb), seg.c))
+        sizes.append((seg.ncb, compand.soft_stride(job.harq_format, seg.ncb, seg.zc), seg.c))
     stride_pairs = [(a[1], b[1]) for a, b in zip(sizes, sizes[1:])]
     if len({ncb for ncb, _, _ in sizes}) < 3 or not any(b < a for a, b in stride_pairs) \
             or not any(b > a for a, b in stride_pairs):

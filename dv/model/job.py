@@ -2,7 +2,7 @@ import dataclasses
 
 import numpy as np
 
-from . import code, crc, decoder, encoder, params, ratematch
+from . import code, compand, crc, decoder, encoder, params, ratematch
 
 SOFT_MAX = 127
 REPORT_ITER_MASK = 0x3F
@@ -37,6 +37,8 @@ class Job:
     tag: int = 0
     tbs: int = 0
     g: int = 0
+    # HARQ_FORMAT register value sampled at dispatch, not a descriptor field
+    harq_format: int = 0
 
     @property
     def bg(self):
@@ -141,39 +143,57 @@ def unpack_bits(data, count):
     return np.unpackbits(np.frombuffer(bytes(data), dtype=np.uint8))[:count]
 
 
-def soft_stride(ncb):
-    """Bytes from one block's soft buffer to the next, S."""
-    return -(-ncb // 64) * 64
-
-
 class HarqStore:
-    """Soft-buffer bytes of every process from its base, block r at r S for the job's own Ncb.
+    """Soft-buffer bytes of every process from its base.
 
-    A byte that no job has written reads as 0, so a test that lets a combining job read one must
-    clear the process's buffer in memory first.
+    Block r of a job is placed at r S and holds its D packed bytes, both for the job's own Ncb, Zc
+    and format. A read unpacks with the reading job's format, so a buffer written in another
+    format reads as the hardware would read it. A byte that no job has written reads as 0, so a
+    test that lets a combining job read one must clear the process's buffer in memory first.
     """
 
     def __init__(self):
         self.memory = {}
 
-    def read(self, pid, r, ncb):
-        start = r * soft_stride(ncb)
-        raw = bytes(self.memory.get(pid, b"")[start:start + ncb]).ljust(ncb, b"\0")
-        return np.frombuffer(raw, dtype=np.int8).astype(np.int32)
+    @staticmethod
+    def _lanes(ncb, zc, fmt):
+        # the format 0 layout is the same for every Zc
+        if zc is None:
+            if fmt:
+                raise ValueError(f"HARQ format {fmt} needs the lifting size")
+            return ncb
+        return zc
 
-    def write(self, pid, r, values):
+    def raw(self, pid, r, ncb, zc=None, fmt=0):
+        zc = self._lanes(ncb, zc, fmt)
+        start = r * compand.soft_stride(fmt, ncb, zc)
+        size = compand.block_bytes(fmt, ncb, zc)
+        return bytes(self.memory.get(pid, b"")[start:start + size]).ljust(size, b"\0")
+
+    def read(self, pid, r, ncb, zc=None, fmt=0):
+        zc = self._lanes(ncb, zc, fmt)
+        return compand.unpack(fmt, self.raw(pid, r, ncb, zc, fmt), ncb, zc).astype(np.int32)
+
+    def write(self, pid, r, values, zc=None, fmt=0):
         values = np.asarray(values)
+        zc = self._lanes(values.size, zc, fmt)
         if values.size and (values.min() < -128 or values.max() > 127):
             raise ValueError(f"soft value outside a byte for process {pid} block {r}")
-        start = r * soft_stride(values.size)
+        data = compand.pack(fmt, values, values.size, zc)
+        start = r * compand.soft_stride(fmt, values.size, zc)
         memory = self.memory.setdefault(pid, bytearray())
-        if len(memory) < start + values.size:
-            memory.extend(bytes(start + values.size - len(memory)))
-        memory[start:start + values.size] = values.astype(np.int8).tobytes()
+        if len(memory) < start + len(data):
+            memory.extend(bytes(start + len(data) - len(memory)))
+        memory[start:start + len(data)] = data
 
     def image(self, pid):
         """Bytes of the process from its base to the last byte any job wrote."""
         return bytes(self.memory.get(pid, b""))
+
+
+def harq_stored(store, job, seg):
+    """Soft-buffer bytes of the job after it, D packed bytes per block in block order."""
+    return b"".join(store.raw(job.harq_pid, r, seg.ncb, seg.zc, job.harq_format) for r in range(seg.c))
 
 
 def channel_view(bank, seg):
@@ -196,17 +216,17 @@ def input_path(job, seg, llrs, gains, r, e, k0, harq_store):
         bank = np.where(received, soft, 0).astype(np.int32)
         return c, soft, received, bank, written_cols, top
 
-    # harq combine over the whole circular buffer, filler stored as +127
+    # harq combine over the whole circular buffer on expanded values, filler stored as the top code
     ncb = seg.ncb
     cb = slice(2 * zc, 2 * zc + ncb)
     fill_start, fill_stop = seg.cb_filler
     stored = np.zeros(ncb, dtype=np.int32)
     if not job.harq_first:
-        stored = harq_store.read(job.harq_pid, r, ncb)
+        stored = harq_store.read(job.harq_pid, r, ncb, zc, job.harq_format)
     history = np.nonzero(stored != 0)[0]
     combined = np.clip(stored + soft[cb], -SOFT_MAX, SOFT_MAX)
     combined[fill_start:min(fill_stop, ncb)] = SOFT_MAX
-    harq_store.write(job.harq_pid, r, combined)
+    harq_store.write(job.harq_pid, r, combined, zc, job.harq_format)
     bank = np.zeros_like(soft)
     bank[cb] = combined
     bank[seg.kprime:seg.k] = 0

@@ -24,7 +24,11 @@ def defaults_line(regs):
 
 
 def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl, harq=None, harq_image=None):
-    lines = ["job " + " ".join(f"{name}={int(getattr(job, name))}" for name in JOB_FIELDS)]
+    fields = [f"{name}={int(getattr(job, name))}" for name in JOB_FIELDS]
+    # written only when set, so files of format 0 jobs stay as they were
+    if job.harq_format:
+        fields.append(f"harq_format={int(job.harq_format)}")
+    lines = ["job " + " ".join(fields)]
     lines += hex_lines("llr", in_bytes)
     if job.csi:
         lines += hex_lines("csi", csi_bytes)
@@ -32,7 +36,7 @@ def job_lines(job, in_bytes, csi_bytes, out_bytes, reports, cpl, harq=None, harq
     if job.report:
         words = [f"{w:08x}" for w in reports]
         lines += ["exp_report " + " ".join(words[i:i + 16]) for i in range(0, len(words), 16)]
-    # soft buffer after the job, Ncb bytes per block in block order
+    # soft buffer after the job, D packed bytes per block in block order
     if harq is not None:
         lines += hex_lines("exp_harq", harq)
     # the process's soft-buffer bytes from its base, every byte that any job has written
