@@ -8,9 +8,10 @@ MODEL_CASES := $(addprefix dv/tests/cases/,encode.vec lanes32.vec lanes32.blk la
 # shifter unit benches read at every run
 MODEL_CODE_SIZES := $(MODEL_BUILD)/code_sizes.txt
 
-.PHONY: vectors model-cases fer harq-gain model-tune model-retry run-model_check
+.PHONY: vectors model-cases fer harq-gain model-tune model-retry run-model_check run-model_compand
 
 TESTS += model_check
+TESTS += model_compand
 
 vectors: $(MODEL_BUILD)/vectors/.done
 
@@ -31,6 +32,10 @@ $(MODEL_CASES) &: $(MODEL_SRC) $(MODEL_SCHEDULE)
 run-model_check:
 	@mkdir -p $(MODEL_BUILD)
 	$(PYTHON) -m dv.model.check
+
+run-model_compand:
+	@mkdir -p $(MODEL_BUILD)
+	$(PYTHON) -m dv.model.compand_check
 
 fer:
 	@mkdir -p $(MODEL_BUILD)
