@@ -19,6 +19,15 @@
   localparam int COMPAND_RANDOM_PID_LO = 300;
   localparam int COMPAND_RANDOM_PID_HI = 309;
 
+  task automatic compand_start(uln_tb_vec defaults, bit [7:0] queues = 8'hFF);
+    bit [31:0] value;
+    harq_start(defaults, queues);
+    env.read_reg("ULN_REG_CAPABILITY", value);
+    env.check((value & hdr("ULN_CAP_COMPAND")) != 0, $sformatf(
+              "CAPABILITY 0x%08h without COMPAND in a build with HARQ_EN 1", value));
+    env.expect_reg("ULN_REG_HARQ_FORMAT", 0);
+  endtask
+
   // HARQ_FORMAT is written only with no job pending, so no HARQ job is in a slot
   task automatic compand_format(int format);
     bit [31:0] value;
@@ -120,7 +129,7 @@
     uln_tb_vec pair[$];
     compand_pair(1, pair);
     env.data_mem.set_stress(90, 8);
-    harq_start(pair[0]);
+    compand_start(pair[0]);
     foreach (formats[i]) begin
       int format = formats[i];
       int pid = 20 + 2 * format;
@@ -153,7 +162,7 @@
     compand_pair(1, pair);
     env.data_mem.set_stress(80, 16);
     env.harq_mem.set_stress(70, 24);
-    harq_start(pair[0]);
+    compand_start(pair[0]);
     foreach (formats[i]) begin
       int format = formats[i];
       int pid = 50 + 2 * format;
@@ -250,7 +259,7 @@
     int jobs = 0;
     cases(COMPAND_SMALL, list);
     env.data_mem.set_stress(80, 16);
-    harq_start(list[0]);
+    compand_start(list[0]);
     foreach (list[i]) begin
       int pid = int'(list[i].get("harq_pid"));
       int format = int'(list[i].get("harq_format"));
@@ -325,9 +334,11 @@
     int reads[3];
     int writes[3];
     int first_writes[3];
-    int unused;
+    int first_reads;
+    int small_reads;
+    int small_writes;
     harq_vectors(COMPAND_LARGE, COMPAND_BEATS_PID, pair);
-    harq_start(pair[0], 8'h01);
+    compand_start(pair[0], 8'h01);
     env.data_mem.set_quiet();
     env.harq_mem.set_quiet();
 
@@ -337,7 +348,7 @@
                 "%s process %0d is not a pair at Zc 384", COMPAND_LARGE,
                 COMPAND_BEATS_PID + format));
       compand_format(format);
-      compand_beats_case(pair[0], format, unused, first_writes[format]);
+      compand_beats_case(pair[0], format, first_reads, first_writes[format]);
       compand_beats_case(pair[1], format, reads[format], writes[format]);
     end
     for (int format = 1; format < 3; format++) begin
@@ -355,7 +366,7 @@
                 "%s process %0d is not a pair at Zc 64", COMPAND_LARGE,
                 COMPAND_BEATS_SMALL_ZC_PID + i));
       compand_format(format);
-      compand_beats_case(pair[0], format, unused, unused);
-      compand_beats_case(pair[1], format, unused, unused);
+      compand_beats_case(pair[0], format, first_reads, small_writes);
+      compand_beats_case(pair[1], format, small_reads, small_writes);
     end
   endtask
