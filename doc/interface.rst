@@ -200,7 +200,7 @@ it stays set, so no error is lost.
      - CAPABILITY
      - RO
      - build
-     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], JOB_SLOTS [19:16], decoder cores instantiated [23:20]. ENCODER, HARQ and RETRY read 1 when the build includes the encoder, the HARQ combiner or the retry (``ENCODER_EN``, ``HARQ_EN``, ``RETRY_EN``). The default build reads 0x00287180.
+     - LANES [9:0], ENCODER [12], HARQ [13], RETRY [14], COMPAND [15], JOB_SLOTS [19:16], decoder cores instantiated [23:20]. ENCODER, HARQ and RETRY read 1 when the build includes the encoder, the HARQ combiner or the retry (``ENCODER_EN``, ``HARQ_EN``, ``RETRY_EN``). COMPAND reads 1 when the build includes the HARQ combiner (``HARQ_EN``), which then supports every soft-buffer format of HARQ_FORMAT. The default build reads 0x0028F180.
    * - 0x0008
      - CONTROL
      - RW
@@ -301,6 +301,11 @@ it stays set, so no error is lost.
      - WO
      - 
      - process number [15:0] to remove from the invalid-process table
+   * - 0x0074
+     - HARQ_FORMAT
+     - RW
+     - 0
+     - FORMAT [1:0]: 0 for 8-bit linear soft values, 1 for 6-bit companded codes, 2 for 4-bit companded codes. A write with FORMAT 3 is ignored and the register keeps its value.
    * - 0x0080 + 4 i
      - HARQ_INV_ENTRY i (i < 8)
      - RO
@@ -392,6 +397,22 @@ when its soft-buffer transfers start, and HARQ_STRIDE also once at dispatch
 for the C S check. Software must therefore change them only while no HARQ
 job is pending or in a slot, for example under QUIESCE with every slot
 empty. A write while a HARQ job runs moves its later blocks.
+
+HARQ_FORMAT is read once per job, at dispatch, in the same step that reads
+HARQ_STRIDE for the C S check, and every block of the job uses the format
+read then. Software changes it under the same rule as HARQ_STRIDE, while no
+HARQ job is pending or in a slot. The soft buffers stay in the format they
+were written in, so after a change software starts every HARQ process again
+with a first transmission. A write made while a HARQ job is pending or in a
+slot may apply to that job or not, and either value can be used. Nothing
+detects a combining job whose soft buffer was written in another format.
+Such a job decodes from misplaced values, writes them back and completes
+with an ordinary status.
+
+The header names the register ``ULN_REG_HARQ_FORMAT``, its field
+``ULN_HARQ_FORMAT_MASK`` and its values ``ULN_HARQ_FORMAT_8BIT``,
+``ULN_HARQ_FORMAT_6BIT`` and ``ULN_HARQ_FORMAT_4BIT``. The CAPABILITY bit is
+``ULN_CAP_COMPAND``.
 
 Descriptor rings
 ----------------
@@ -540,11 +561,11 @@ Memory layouts of a decode job:
 * Payload: A / 8 bytes, payload bit i in byte floor(i / 8), bit 7 - (i mod 8).
 * Reports: one 32-bit little-endian word per block, block r at
   REPORT_ADDR + 4 r.
-* HARQ soft buffer of process p: HARQ_BASE + p HARQ_STRIDE. Block r occupies
-  Ncb bytes from offset r S, where S is Ncb rounded up to a multiple of 64,
-  byte i holding circular-buffer position i. A combining job reads these
-  bytes with its own Ncb and S, whatever job wrote them, and nothing checks
-  that the earlier transmission had the same block parameters.
+* HARQ soft buffer of process p: HARQ_BASE + p HARQ_STRIDE, with block r at
+  offset r S in the layout of Soft buffer below. A combining job reads these
+  bytes with its own Ncb, Zc, S and format, whatever job wrote them, and
+  nothing checks that the earlier transmission had the same block parameters
+  or the same format.
 
 Memory layouts of an encode job:
 
@@ -576,6 +597,85 @@ Report word:
    * - 10
      - output comes from the retry attempt
 
+Soft buffer
+-----------
+
+A block of the soft buffer holds the Ncb positions of its circular buffer,
+each as a W-bit value in the format that the job read from HARQ_FORMAT at
+dispatch. The numerics chapter defines the values and codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FORMAT
+     - Stored per position
+     - W
+     - Bytes of a full column, B(Zc)
+   * - 0
+     - 8-bit soft value
+     - 8
+     - Zc
+   * - 1
+     - 6-bit companded code
+     - 6
+     - ceil(6 Zc / 8)
+   * - 2
+     - 4-bit companded code
+     - 4
+     - ceil(4 Zc / 8)
+
+The positions are stored column by column in circular-buffer order. Column
+j holds positions j Zc to j Zc + L_j - 1, so column 0 is codeword column 2,
+where the circular buffer starts. With n_col = ceil(Ncb / Zc) columns, every
+column but the last holds L_j = Zc positions and the last holds
+Ncb - (n_col - 1) Zc. A column of L positions takes B(L) = ceil(W L / 8)
+bytes of its own, which no other column shares, and column j starts at byte
+j B(Zc) of the block. The bytes of a column are read as one little-endian bit
+string, bit 0 of byte 0 first, and position k of the column holds bits W k to
+W k + W - 1, with the LSB of its value at the lower bit. The bits above W L in
+the last byte of a column are written as zero and ignored on read.
+
+A block holds D = (n_col - 1) B(Zc) + B(L) bytes, with L the length of its
+last column, and S is D rounded up to a multiple of 64. Every block of a job
+has the same S, and bytes D to S - 1 of a block are neither read nor
+written. In format 0 every column is Zc bytes, D equals Ncb and byte i holds
+position i, which is the layout of release 1.0.
+
+Example: Zc 7 and Ncb 25 in format 1 give n_col = 4, B(7) = 6 and B(4) = 3,
+so D = 21 and S = 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column j
+     - Codeword column
+     - Positions
+     - Bytes of the block
+     - Bits used
+   * - 0
+     - 2
+     - 0 to 6
+     - 0 to 5
+     - 42 of 48
+   * - 1
+     - 3
+     - 7 to 13
+     - 6 to 11
+     - 42 of 48
+   * - 2
+     - 4
+     - 14 to 20
+     - 12 to 17
+     - 42 of 48
+   * - 3
+     - 5
+     - 21 to 24
+     - 18 to 20
+     - 24 of 24
+
+Position 1 takes bits 6 and 7 of byte 0 as its two low bits and bits 0 to 3
+of byte 1 as its four high bits. Bits 2 to 7 of bytes 5, 11 and 17 are zero.
+
 Validation
 ----------
 
@@ -596,7 +696,8 @@ decides the completion status. Such a job transfers no data.
    * Zc is above ``LANES``.
    * LBRM is set with TBS_LBRM 0.
    * Ncb is K - 2 Zc or less.
-   * HARQ is set and C S exceeds HARQ_STRIDE.
+   * HARQ is set and C S exceeds HARQ_STRIDE, with S formed under Soft
+     buffer for the format read at dispatch.
 
 Ncb can only fall to K - 2 Zc or below through LBRM. The rule keeps the
 whole filler range, which ends at circular-buffer position K - 2 Zc, inside
@@ -882,6 +983,8 @@ Ordering
      - the pointer and its run are kept, and a queue made strict leaves the rotation at once
    * - a COAL_TIMER write and the wait of the oldest completion
      - the new value is compared with the wait counted since the record's write response, also if the timer trigger was off
+   * - a HARQ_FORMAT write and a HARQ job pending or in a slot
+     - either value may be used by that job, and software writes HARQ_FORMAT only while no HARQ job is pending or in a slot
    * - repeated LLRs for one circular-buffer position
      - added in window order, then stream order, saturating after each add
    * - a HARQ_INV_CLEAR write and a kill that enters the same process

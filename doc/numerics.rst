@@ -35,10 +35,14 @@ negative two's complement code never appears and negation is exact.
      - 6
      - signed, 1 sign, 2 integer and 3 fraction bits
      - -31 to 31
-   * - Combined soft value (channel bank, HARQ buffer)
+   * - Combined soft value (channel bank, HARQ buffer in format 0)
      - 8
      - signed, LSB of the channel LLR
      - -127 to 127
+   * - Companded soft code (HARQ buffer in format 1 or 2)
+     - 6 or 4
+     - signed code of a companded value (see Soft-buffer companding)
+     - -31 to 31 or -7 to 7
    * - APP
      - 9
      - signed, same LSB
@@ -179,7 +183,116 @@ With HARQ in use, each position of the block's circular buffer, 0 to Ncb - 1,
 holds ``sat(h + x, 127)``, where h is the stored soft value and x the
 combined value of this transmission (0 where nothing was received). A first
 transmission takes h = 0 and does not read the buffer. The result is written
-back to the soft buffer. Filler positions are stored as +127.
+back to the soft buffer.
+
+In the companded formats 1 and 2 (Soft-buffer companding below) the stored
+code of each position is first expanded to its 8-bit value h. The 8-bit sum goes into the channel bank, so the
+decoder works on the uncompressed combined value of this transmission. The
+same sum is then compressed to a code and packed into the soft buffer in the
+layout of the interface chapter. Compression error therefore reaches only
+later transmissions. Filler positions are stored as the top positive value
+of the format (+127 in format 0, code +31 or +7 in formats 1 and 2) and are
+still forced to +127 on every bank read.
+
+Example in format 1: a stored code of +27 (value 56) and x = +31 give 87 in
+the bank, and code +29 (value 80) is stored.
+
+Soft-buffer companding
+----------------------
+
+HARQ_FORMAT selects how the soft buffer stores a combined value. Format 0
+stores the 8-bit value itself, and compression and expansion are the
+identity. A stored byte of -128 in format 0 enters the saturating add as
+-128, as in release 1.0. Formats 1 and 2 store a W-bit two's complement code
+c (W = 6 or 4) whose magnitude is at most T = 2^(W-1) - 1 (31 or 7).
+
+Expansion. A code c maps to ``sign(c) * V(|c|)``, where V is piecewise
+linear in four segments. In segment i, whose first code is b and first
+value a, ``V(m) = a + (m - b) * step``. The pattern -2^(W-1) (binary 100000
+or 1000) is never written and expands to -V(T), which is -112 or -28.
+
+Compression. For an 8-bit value x, let ``m = min(|x|, 127)``, so -128
+compresses as -127. Take the highest segment whose first value a is at most
+m, and form ``q = b + ((m - a + step / 2) >> log2(step))``, with step / 2
+taken as 0 for a step of 1. This rounds the magnitude to the nearest value,
+and a tie goes away from zero. A q above T is set to T, and the code is
+``sign(x) * q``. Rounding at the top of a segment can carry q into the next
+segment, because each segment starts one step of the segment below above
+that segment's last value. The input magnitudes of a segment in the tables
+below are those that compress to its codes under this rule.
+
+.. list-table:: Format 1, 6-bit codes
+   :header-rows: 1
+
+   * - Segment
+     - Input magnitude m
+     - Step
+     - Codes
+     - Values
+   * - 0
+     - 0 to 15
+     - 1
+     - 0 to 15
+     - 0 to 15
+   * - 1
+     - 16 to 30
+     - 2
+     - 16 to 23
+     - 16, 18, ..., 30
+   * - 2
+     - 31 to 59
+     - 8
+     - 24 to 27
+     - 32, 40, 48, 56
+   * - 3
+     - 60 to 127
+     - 16
+     - 28 to 31
+     - 64, 80, 96, 112
+
+.. list-table:: Format 2, 4-bit codes
+   :header-rows: 1
+
+   * - Segment
+     - Input magnitude m
+     - Step
+     - Codes
+     - Values
+   * - 0
+     - 0 to 1
+     - 1
+     - 0 to 1
+     - 0, 1
+   * - 1
+     - 2
+     - 2
+     - 2
+     - 2
+   * - 2
+     - 3 to 9
+     - 4
+     - 3 to 4
+     - 4, 8
+   * - 3
+     - 10 to 127
+     - 8
+     - 5 to 7
+     - 12, 20, 28
+
+Examples in format 1: x = 17 lies halfway between 16 and 18 and gives code
+17 (value 18), x = 31 gives code 24 (value 32) in the next segment, x = -45
+gives code -26 (value -48), and x = -128 gives code -31 (value -112). In
+format 2, x = 10 gives code 5 (value 12).
+
+Two properties follow, and both are checked over every code and every 8-bit
+value:
+
+* compress(expand(c)) = c for every code other than the unused pattern, so
+  a position that a transmission does not change keeps its code when the
+  pass writes it back.
+* For every x with ``|x| <= V(T)``, expand(compress(x)) differs from x by at
+  most half the step of the segment that the compression rule takes for x,
+  and every larger ``|x|`` gives the top code. Zero is exact.
 
 Active layers
 -------------
