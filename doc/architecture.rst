@@ -38,8 +38,8 @@ Units
      - ``uln_input_path``, ``uln_llr_scale``, ``uln_rr_deinterleave``, ``uln_rr_deselect``, ``uln_rr_accum``
      - LLR scaling with CSI, de-interleaving, de-selection and repetition accumulation at 64 LLRs per cycle
    * - HARQ combiner
-     - ``uln_harq_combine``, ``uln_harq_region``, ``uln_harq_reader``, ``uln_harq_pass``
-     - soft-buffer read ahead of the fill, saturating combine of each loaded bank column by column, write-back
+     - ``uln_harq_combine``, ``uln_harq_region``, ``uln_harq_reader``, ``uln_harq_pass``, ``uln_harq_expand``, ``uln_harq_compress``
+     - soft-buffer read ahead of the fill, expansion of companded codes, saturating combine of each loaded bank column by column, compression and write-back
    * - Decoder core
      - ``uln_dec_core``, ``uln_chan_mem``, ``uln_qc_shifter``, ``uln_cnu_min``, ``uln_cnu_upd`` and the scheduler, termination and unload modules
      - two instances, each a layered offset min-sum over ``LANES`` lanes with hazard scoreboard, early termination, retry and CB CRC
@@ -239,13 +239,25 @@ block starts when the input path reports the bank loaded, so it overlaps
 the fill of the next block.
 
 ``uln_harq_region`` forms the block's soft-buffer address, HARQ_BASE plus
-p HARQ_STRIDE plus r S, with S equal to Ncb rounded up to 64 bytes. It uses
-shift and add, one bit of p and of r per cycle, and the time is hidden
-behind the fill.
+p HARQ_STRIDE plus r S, with S taken from the block parameters
+(``harq_block_bytes``). It uses shift and add, one bit of p and of r per
+cycle, and the time is hidden behind the fill.
+
+Format and block stride. ``uln_regs`` drives the register's value on its
+``harq_format`` output, and ``uln_job_fe`` and ``uln_top`` route it to the
+``harq_format`` input of ``uln_seg_calc``. The segmentation unit samples it
+when it reads HARQ_STRIDE for the C S check of a dispatched job, forms S for
+that format from Ncb and Zc with its sequential datapath, and places the
+format and S in the parameters of every block of the job (``harq_format``
+and ``harq_block_bytes``, both zero for a job without HARQ). No divide
+operator is used. The combiner takes both from the block parameters alone,
+so every block of a job uses the format sampled at its dispatch.
 
 Read-ahead. For a combining block (HARQ set, HARQ_FIRST clear)
-``uln_harq_reader`` issues one read of Zc bytes per codeword column, from
-column 2 on, with the remainder of Ncb for the last column. The reads start
+``uln_harq_reader`` issues one read per codeword column, from column 2 on.
+A column of L positions is B(L) = ceil(W L / 8) bytes, B(Zc) for every column
+but the last and B of the remainder of Ncb for the last, and column j is
+read at the block's region plus j B(Zc). The reads start
 as soon as the address is known, while the bank is still being filled. The
 read client of the HARQ master buffers 256 beats (about 42 columns at
 Zc 384) and issues a burst only when it has room for all of it, which keeps
@@ -257,31 +269,74 @@ of requests it issued for each block, and the pass takes response data as
 its own until that count is reached.
 
 Per-column pass. ``uln_harq_pass`` walks the block's columns in
-circular-buffer order, from codeword column 2. A column is issued when its stored bytes have all
-arrived (at once on a first transmission) and one of two write-back column
-buffers is free. The issue reads the bank column through the combine port.
-In the next cycle every lane forms ``sat(h + x, 127)``, where h is the
-stored value (0 on a first transmission) and x the bank value (0 when the
-fill did not write the column). The result is placed in the write-back
-buffer and is written into the bank column one cycle later. Each column
-leaves as one write request of Zc bytes to the HARQ master. With one beat
-per cycle on each AXI channel, a column takes about ceil(Zc / 64) cycles,
-six at Zc 384.
+circular-buffer order, from codeword column 2. A column is issued when its
+stored bytes have all arrived (at once on a first transmission) and one of
+two write-back column buffers is free. The issue reads the bank column
+through the combine port. Lane k of the gathered column is taken by fixed
+wiring from bits W k to W k + W - 1 for the block's format, and
+``uln_harq_expand`` turns it into the 8-bit stored value h in a pipeline
+stage of its own (h is 0 on a first transmission). Every lane then forms
+``sat(h + x, 127)``, with x the bank value (0 when the fill did not write the
+column), as in format 0. The 8-bit sum is written into the bank column, so
+the core decodes the uncompressed value. ``uln_harq_compress`` turns the sum
+into a code in a pipeline stage of its own, the codes are packed into the
+write-back buffer by fixed wiring, and the column leaves as one write request
+of B(L) bytes to the HARQ master. With one beat per cycle on each AXI
+channel, a column takes about as many cycles as the 64-byte words its bytes
+touch, six at Zc 384 in format 0.
 
-Filler positions K' to K - 1 are written to the soft buffer as +127 and to
-the bank as 0, because every bank read forces them. In the last column the
-lanes past Ncb are written to the bank as 0 and are not written to the soft
-buffer.
+The expansion and compression lanes are combinational modules of one lane
+each, instantiated per lane, with the segment constants in one table of
+``uln_harq_pkg``. In format 0 both pass the byte through unchanged. Format 3
+never reaches them, because the register refuses it.
 
-Report to the sequencer. After its last bank write the pass reports the
-bank loaded, with the core and bank, in command order. The top column is the
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``format`` (both modules)
+     - in
+     - ``HARQ_FMT_W``
+     - the block's format
+   * - ``code`` (``uln_harq_expand``)
+     - in
+     - ``SOFT_W``
+     - stored code, of which formats 1 and 2 use the W low bits and ignore the rest
+   * - ``value`` (``uln_harq_expand``)
+     - out
+     - ``SOFT_W``, signed
+     - expanded 8-bit value, -V(T) for the unused pattern
+   * - ``value`` (``uln_harq_compress``)
+     - in
+     - ``SOFT_W``, signed
+     - 8-bit combined value
+   * - ``code`` (``uln_harq_compress``)
+     - out
+     - ``SOFT_W``
+     - the W-bit code in the low bits, the high bits zero
+
+Filler positions K' to K - 1 are written to the soft buffer as the top
+positive code of the format (+127 in format 0) and to the bank as 0,
+because every bank read forces them. In the last column the lanes past Ncb
+are written to the bank as 0 and are not written to the soft buffer, and
+in formats 1 and 2 the bits above W L of its last byte are written as zero.
+The bound checker checks every write-back lane in the block's format. No
+code may equal the unused pattern -2^(W-1), and in format 0 no byte may be
+-128. A byte of 0x80 is correct 6-bit data (lane 0 at 0 and lane 1 at +2),
+so a check on whole bytes would fail on it.
+
+Report to the sequencer. After its last bank write the pass reports the bank
+loaded, with the core and bank, in command order. The top column is the
 higher of the fill's top column and the highest column holding a nonzero
-stored value. The written-column mask is the fill's mask with every column
-the pass wrote added, so columns holding only history reach the core. The
-bank is handed over before the write-back has its responses. The job's
-completion waits for them, and the HARQ process stays locked until then. A
-block of a job without HARQ gets no pass, and the fill's report is passed
-on in order.
+stored value, judged on the expanded values. The written-column mask is the
+fill's mask with every column the pass wrote added, so columns holding only
+history reach the core. The bank is handed over before the write-back has
+its responses. The job's completion waits for them, and the HARQ process
+stays locked until then. A block of a job without HARQ gets no pass, and the
+fill's report is passed on in order.
 
 Kill and errors. A kill of the block's slot, or an error response on one of
 its reads, stops the pass at the next column boundary. The error stops it at
@@ -911,6 +966,42 @@ bits. Fill and pass in series miss the budget of half a block time for
 filling a bank with its HARQ pass. Because each pass overlaps the next fill,
 blocks that arrive back to back still finish within the budget of a block
 time. The figures with 70% ready depend on the bus's random sequence.
+
+Companded pass in bus beats
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A companded column has fewer bytes, but its bytes start at j B(Zc) within
+the block, and a column that is not a whole number of 64-byte words can
+touch one word more than its length needs. In format 1 at Zc 64 the
+48-byte columns at offsets 0, 48, 96 and 144 touch 1, 2, 2 and 1 words, so
+four columns take six beats where format 0 takes four. The pass is
+therefore measured in bus beats per block, on the HARQ master, by
+``make run-tb_compand_beats``. Each case is a BG1 combining block with the
+full buffer of 66 columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Format
+     - Read beats per block
+     - Write beats per block
+   * - BG1, Zc 384
+     - 0
+     - not yet measured
+     - not yet measured
+   * - BG1, Zc 384
+     - 1
+     - not yet measured
+     - not yet measured
+   * - BG1, Zc 384
+     - 2
+     - not yet measured
+     - not yet measured
+   * - BG1, Zc 64
+     - 1
+     - not yet measured
+     - not yet measured
 
 Fill at the top level
 ~~~~~~~~~~~~~~~~~~~~~

@@ -85,3 +85,39 @@ run that covers the fix.
      - medium
      - Layers 0 to 3 always run, and an extension layer runs when its parity column is at or below the highest column with channel information.
      - ``core_lanes32``, ``tb_cases`` (vectors whose highest received column is below the last parity column match the model bit for bit), ``core_bg1_z384`` (a BG1 block with column 67 received, whose cycle count must equal the prediction for all 46 layers)
+
+Companding review
+-----------------
+
+The soft-buffer formats of HARQ_FORMAT were reviewed in the same way before
+their design work, from the requirements and the plan for companding alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - C1
+     - BG1, Zc 384, C = 1. A first transmission writes the process in format 0, byte k holding position k. A combining job in format 2 reads codeword column 2 as 192 bytes, takes two positions from each byte, and reads its column 3 from the bytes of the writer's positions 192 to 383. It decodes from those values, writes them back over the history and completes with an ordinary status.
+     - medium
+     - The format is a register beside HARQ_STRIDE instead of a descriptor field. It is sampled at dispatch and changed only while no HARQ job is pending or in a slot, and every process starts again with a first transmission after a change. A combining job on a buffer of another format is still not detected, and the interface chapter says so.
+     - ``tb_compand_format_change`` (changes under the rule, each followed by first and combining transmissions in the new format, against the model)
+   * - C2
+     - The 4-bit pattern 1000 and the 6-bit pattern 100000 lie outside the symmetric code range. No curve can give compress(expand(c)) = c for them, and the RTL and the model could read bytes that the format never wrote differently. The release 1.0 check that no write-back byte is -128 also fails on correct 6-bit data, because lane 0 at 0 and lane 1 at +2 pack byte 0 as 0x80.
+     - low
+     - Codes are symmetric. The pattern -2^(W-1) is never written and expands to the top negative value, and the write-back range check works per lane in the block's format.
+     - ``compand_unit`` and ``model_compand`` (every code and every value of both curves against the model), ``tb_compand_unused`` (a combining job over a buffer holding the pattern)
+   * - C3
+     - Blocks start on 64-byte lines. In format 1 at Zc 64 the 48-byte columns at offsets 0, 48, 96 and 144 span 1, 2, 2 and 1 bus beats, so four columns take 6 beats against 4 in format 0, and a companded column is not always fewer beats.
+     - low
+     - The claim of fewer beats was withdrawn. The pass is measured in bus beats per block at Zc 384 in every format and at Zc 64 in format 1.
+     - ``tb_compand_beats``
+   * - C4
+     - ``tb_backpressure`` sets reserved descriptor bits at random on half its jobs, HARQ first transmissions included. A format field in the descriptor would turn about one job in eight into a descriptor error and others into companded jobs.
+     - low
+     - None needed. The format is a register (C1), and no descriptor bit changes meaning.
+     - ``tb_backpressure`` (random reserved bits, every job against the model)

@@ -103,7 +103,7 @@ Checks on every test
    * - HARQ master
      - no burst on the HARQ master when ``HARQ_EN`` is 0
    * - HARQ soft buffer
-     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process or waits for it, judged as described below (block r of process p is Ncb bytes at HARQ_BASE + p HARQ_STRIDE + r S), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's, as does every byte of its process's HARQ_STRIDE when the vector has ``exp_harq_image`` lines
+     - every line of a HARQ burst lies in a soft block of a HARQ job that holds its process or waits for it, judged as described below (block r of process p is D bytes at HARQ_BASE + p HARQ_STRIDE + r S, in the format of its job), every strobed byte lies inside such a block, and once the record of a job with an ``exp_harq`` vector is read every soft byte of its process equals the model's, as does every byte of its process's HARQ_STRIDE when the vector has ``exp_harq_image`` lines
    * - register responses
      - every AXI4-Lite response is OKAY
    * - watchdog
@@ -301,7 +301,7 @@ which runs ``python3 -m dv.coverage.cover_cases`` on the same model. The finding
 --set tput``, which the targets of ``tb_throughput_harq`` and
 ``tb_fill_harq`` run. The test targets depend on these targets. A HARQ job of the
 HARQ set carries ``exp_harq`` lines, the model's soft buffer after the job
-(Ncb bytes per block, blocks in order). The HARQ tests find their cases by
+(D bytes per block in the job's format, blocks in order). The HARQ tests find their cases by
 process number: 1 (one RV twice), 2 (RV 0 then RV 2), 3 and 4 (first
 transmission with RV 2 and RV 3), 5 (saturated), 6 (limited buffer), 7
 (maximum filler), 8 (Zc 2), 10 and 11 (ownership), 40 (three blocks), 12, 13,
@@ -310,6 +310,14 @@ transmission fails and the combination passes. The jobs of ``harq_ncb.vec``
 and ``harq_ncb_large.vec`` also carry ``exp_harq_image`` lines, the bytes of
 the process from its base to the last byte any job of the file has written.
 The model reads a byte that no job has written as 0.
+
+A vector job carries its soft-buffer format as the job field
+``harq_format`` (0 when absent), which is no descriptor field. The
+companding tests (``tb_compand_*``) write HARQ_FORMAT with it before they
+post the job, and only while no HARQ job is pending or in a slot. They fail
+while CAPABILITY.COMPAND is clear. Every job they post is compared with the
+model on its payload (hard bits), report words (iteration counts and CRC
+flags) and record, and every soft-buffer byte of its process after the job.
 
 Builds and jobs of make test and make coverage
 ----------------------------------------------
@@ -759,6 +767,66 @@ bare build or the build without retry.
      - A first transmission on process 50 (no reports, one payload beat) with its combining job waiting in another ring. The payload write response is held, the data master's address channel is stopped, and a job on process 51 is posted until its payload address is presented. The payload response is then released, so the record is issued while its address cannot be presented. The combining job must read the process before any completion address appears, and the read must fall after the holder's last response and before its record address. All three jobs must match the model, the window count must be non-zero and the invalid-process table must stay empty.
      - combining job dispatched between the holder's record issue and its record address
      - HARQ ownership (the hold ends at the issue of the record)
+   * - ``tb_compand_combine``
+     - 32
+     - In each of formats 0, 1 and 2, first transmissions followed by combining transmissions on several processes, one RV twice and RV 0 then RV 2, with random ready and latency on both masters.
+     - ``c_first_8bit``, ``c_first_6bit``, ``c_first_4bit``, ``c_combining_8bit``, ``c_combining_6bit``, ``c_combining_4bit``
+     - first and combining transmissions in each format
+   * - ``tb_compand_third``
+     - 32
+     - In formats 1 and 2, a first transmission and two combining transmissions on one process, with RVs chosen so that some columns are received by no later transmission. The third job reads a history that was expanded, combined and compressed twice, and the columns not received again must keep their codes.
+     -
+     - compressed history combined again, codes of unchanged positions kept
+   * - ``tb_compand_midbuffer``
+     - 32
+     - In formats 1 and 2, first transmissions with RV 1, 2 and 3 on empty soft buffers, then again over buffers that hold another job's codes. No HARQ read burst may be made.
+     - ``c_harq_first_rv_mid``
+     - a redundancy version starting mid-buffer on an empty companded buffer
+   * - ``tb_compand_filler``
+     - 32
+     - In formats 1 and 2, first and combining transmissions with the most filler (BG2 with A of 104 and 168), so whole columns hold only filler positions, stored as code +31 or +7.
+     - ``c_filler_four_columns``
+     - maximum filler in each companded format
+   * - ``tb_compand_saturated``
+     - 32
+     - In each format, first and combining transmissions whose LLRs are all 127, -127 or -128, combined into saturation, so the buffers hold the top codes of both signs.
+     - ``c_combine_saturated``
+     - all-saturated LLRs in each format
+   * - ``tb_compand_unused``
+     - 32
+     - In formats 1 and 2 at Zc 7, whose columns end in unused high bits, the testbench loads a process's soft buffer with codes that include the unused pattern on every lane position of a column and with the unused high bits of each column set, then posts a combining job. The model reads the pattern as -112 or -28 and ignores the high bits. After the job no lane may hold the pattern and every unused high bit must be zero.
+     - ``c_unused_code_read``
+     - C2, the unused pattern on read
+   * - ``tb_compand_format_change``
+     - 32
+     - HARQ_FORMAT is changed from 0 to 1, 1 to 2, 2 to 0 and 0 to 2 under QUIESCE with every slot empty. After each change the processes used before start again with a first transmission, followed by a combining transmission in the new format. With HARQ_STRIDE between C S of format 2 and C S of format 1, the same job completes with a descriptor error and no HARQ burst in format 1 and decodes in format 2.
+     - ``c_harq_format_change``, ``c_rule_harq_stride_compand``
+     - C1, a format change under the software rule, the C S check with the sampled format
+   * - ``tb_compand_regs``
+     - 32
+     - HARQ_FORMAT reads 0 after reset. Each of 0, 1 and 2 is written and read back, a write of 3 from each value leaves the value unchanged, bits 31 to 2 read zero, a write with the byte 0 strobe low changes nothing and one with only that strobe applies. CAPABILITY.COMPAND reads 1, and a second reset returns HARQ_FORMAT to 0 from 2.
+     -
+     - HARQ_FORMAT access, CAPABILITY.COMPAND
+   * - ``tb_compand_abort``
+     - 32
+     - In formats 1 and 2, an abort of a first transmission while its write-back is held open, with a combining job queued behind it that completes HARQ invalid and moves no data. A first transmission then clears the entry and a combining job matches the model.
+     - ``c_kill_writeback``
+     - an abort while companded write-back is in flight
+   * - ``tb_compand_read_error``
+     - 32
+     - In formats 1 and 2, SLVERR and DECERR on a soft-buffer read of a combining job, beside a HARQ job on another process and a decode job. The failing job completes with bus error, C blocks and HARQ_INVALID, and its process enters the table, while the others match the model.
+     - ``g_read0.c_error`` (HARQ)
+     - an error response on a companded read
+   * - ``tb_compand_random``
+     - 32
+     - The traffic and checks of ``tb_random_1`` with HARQ chains in formats 0, 1 and 2. HARQ_FORMAT is drawn again between rounds and written under QUIESCE with every slot empty, and every process starts again with a first transmission after a change.
+     -
+     - random jobs mixing formats across changes
+   * - ``tb_compand_beats``
+     - 384
+     - BG1 combining blocks with the full buffer at Zc 384 in formats 0, 1 and 2 and at Zc 64 in format 1, with the HARQ master always ready at a fixed latency. The read and write beats of each block on the HARQ master are counted and printed, and must equal the 64-byte words touched by the block's column requests, which the testbench computes from the layout of the interface chapter.
+     -
+     - C3, pass timing in bus beats
    * - ``tb_high_addr``
      - 32
      - Every placement lies above 2^34, in three groups whose address bits 47 to 34 are all ones, 0x2AAA and 0x1555. The completion ring ends at the top of the 48-bit space, and of three descriptor rings two cross a 4 GB line. Two CSI decodes, a HARQ first transmission and its combination on each of three processes, and two encodes have every buffer start inside a 64-byte word, eleven of them across a 4 GB line and one of those across the carry into bit 35. HARQ_STRIDE 0xFFFF_F040 puts the soft block of process 1 across a 4 GB line and two processes numbered in the tens of thousands in the other two groups. Both masters run with random ready and latency, and every other descriptor has noise in address bits 63 to 48. The base registers read back whole, every record, payload, report and soft buffer matches the model, and the invalid-process table stays empty. Every burst must lie above 2^34 and inside a placed buffer, each of bits 47 to 34 must be seen 1 and 0 in each direction of both masters, and every buffer across a 4 GB line must be reached on both sides of it.
@@ -1097,6 +1165,8 @@ cases.
      - ``tb_meet_offsets`` (not in one cycle, and not for a job copied before the write and dispatched after it)
    * - HARQ_BASE or HARQ_STRIDE written while a HARQ job runs
      - not tested, the interface chapter makes it a software rule
+   * - HARQ_FORMAT written while a HARQ job is pending or in a slot
+     - not tested, the interface chapter makes it a software rule and lets either value be used. ``tb_compand_format_change`` changes it under the rule.
    * - a ring's CTRL.ENABLE and its fetches, slots and pending aborts
      - ``tb_spec_disabled_ring``, ``tb_spec_fetch_drop``, ``tb_spec_quiesce_fetch``, ``tb_spec_enable_rewrite``, ``tb_abort``, ``tb_meet_write_read``, ``tb_meet_disable_aborts``
    * - CONTROL.ENABLE cleared or QUIESCE set with a descriptor read in flight
@@ -1183,7 +1253,9 @@ again.
    * - ``chan_mem_clash_comb``
      - A combine read, and a combine write, beside a decoder read of the same bank, each of which must be stopped by the bound checker (``a_comb_read_clash``, ``a_comb_written_while_read``).
    * - ``harq_unit``
-     - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values.
+     - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values. First and combining passes run in formats 0, 1 and 2 at Zc 2, 3, 5, 7 and 15, at Zc 64 and 384 on the 384-lane build, and at a limited-buffer Ncb that is not a multiple of Zc, with the format and S set in the block parameters.
+   * - ``compand_unit``
+     - ``uln_harq_expand`` and ``uln_harq_compress`` in formats 0, 1 and 2, against the model's ``expand`` and ``compress``. Every 8-bit input of each module is applied, so the ignored high bits of a code are exercised as well, and the high bits of every code output must be zero.
 
 Other unit tests
 ----------------
@@ -1232,7 +1304,7 @@ a generator.
      - Random traffic on every client in its own region against reference bytes, error responses on chosen pages, a kill of one slot with its requests queued while the other slots run, and reset in mid-traffic with a read and a write in the first cycle after it. The deepest use of the outstanding burst limit is reported.
    * - ``seg_calc_unit``
      - segmentation
-     - Block tokens and parameters against cases computed with py3gpp's segmentation, in builds with and without the encoder and the combiner, and kills while the parameters are computed.
+     - Block tokens and parameters against cases computed with py3gpp's segmentation, in builds with and without the encoder and the combiner, and kills while the parameters are computed. S and the C S check are compared with the model's ``soft_stride`` in each format, with HARQ_STRIDE equal to C S and one 64-byte step below it.
    * - ``seg_chain_unit``
      - segmentation to concatenation
      - Jobs from the case file through segmentation, sequencer and concatenator with stand-ins for the input path and the cores, kills at five stages, and the concatenator's payload rate.
@@ -1269,6 +1341,9 @@ a generator.
    * - ``model_spec_harq_ncb``
      - bit-true model against the numerics chapter
      - A first transmission with the full buffer (BG1, A = 600, Ncb = 1,848) followed on the same process by a combining job with a limited buffer (TBS_LBRM = 1,200, Ncb = 1,800). The combination must read the soft bytes the first job wrote at the offsets of the interface chapter.
+   * - ``model_compand``
+     - bit-true model against the numerics and interface chapters
+     - The model's ``expand`` and ``compress`` on every code and every 8-bit value of each format against the segment tables and the rounding rule restated in the check, with both properties, the unused pattern and format 0 as the identity. ``column_bytes``, ``block_bytes``, ``soft_stride``, ``pack`` and ``unpack`` against the layout restated from the interface chapter, for every Zc up to 384 with Ncb a multiple of Zc and not, and the worked example. Packing writes the unused high bits as zero, unpacking ignores them, and unpacking a packed block gives the expanded codes of its values.
    * - ``model_ratematch_ref``
      - bit-true model against TS 38.212
      - The model's CRCs, segmentation, Ncb, k0, E_r, bit selection, bit interleaving and rate recovery against a restatement of TS 38.212 clauses 5.1, 5.2.2 and 5.4.2 written without the model's code (``dv/spec/ratematch_ref.py``), in about 20 s. Block parameters are compared for every A up to 24,000, on both sides of every step of C up to 153 blocks and at random sizes, and Ncb and k0 for random TBS_LBRM up to 2^32. Every lifting size is taken with one block of the most and of the least filler, except BG2 Zc 2, which no A reaches. BG2 Zc 3, 5, 9 and 13 need an A that is not a whole number of bytes. Each block runs with the full buffer and with limited buffers ending one position past the filler range and off the Zc grid, on every RV, with E of one symbol, below Zc, equal to the non-filler count and past two wraps, and Qm taken in turn. The selected bits, the channel bank with filler at +127 and the HARQ store of a first transmission are compared. Nine encode and decode jobs of one to eight blocks, with C not dividing B', unequal E_r, up to four layers and limited buffers, are compared block by block.
@@ -1283,7 +1358,9 @@ The design review chapter names the test or run that covers each review
 finding. The requirement's corner case of an abort while HARQ write-back is
 in flight is ``tb_harq_abort``. A redundancy version starting mid-buffer is
 tested without a soft buffer in ``tb_corner_rv_mid`` and on an empty soft
-buffer in ``tb_harq_rv_mid``.
+buffer in ``tb_harq_rv_mid``. In the companded formats the requirement's
+corner cases are repeated by ``tb_compand_midbuffer``, ``tb_compand_filler``,
+``tb_compand_saturated`` and ``tb_compand_abort``.
 
 Coverage
 --------
@@ -1495,6 +1572,10 @@ elaboration when a master uses a higher ID.
        HARQ stride, G not a multiple of Qm times layers, E range per block,
        E range of the larger blocks
    * -
+     - ``c_rule_harq_stride_compand``, ``c_harq_format_change``
+     - the HARQ stride check failing in format 1 or 2, a HARQ job sampling
+       a format other than that of the HARQ job dispatched before it
+   * -
      - ``c_kill_calc``, ``c_kill_emit``
      - a kill during the calculation and while blocks are handed out
    * - ``uln_seq_cover``, ``uln_dec_seq``
@@ -1517,6 +1598,13 @@ elaboration when a master uses a higher ID.
    * -
      - ``c_kill_pass``, ``c_kill_writeback``
      - a kill during a pass, a kill with write-back entries in flight
+   * -
+     - ``c_first_8bit``, ``c_first_6bit``, ``c_first_4bit``,
+       ``c_combining_8bit``, ``c_combining_6bit``, ``c_combining_4bit``
+     - a pass of a first transmission and of a combination in each format
+   * -
+     - ``c_unused_code_read``
+     - a gathered lane holding the unused pattern in format 1 or 2
    * - ``uln_core_cover``, ``uln_dec_core``
      - ``c_stop_first_sweep``, ``c_stop_later_sweep``, ``c_retry``
      - early termination in the first sweep and later, a retry attempt
