@@ -28,15 +28,19 @@
     env.expect_reg("ULN_REG_HARQ_FORMAT", 0);
   endtask
 
-  // HARQ_FORMAT is written only with no job pending, so no HARQ job is in a slot
+  // HARQ_FORMAT is written under QUIESCE with every slot empty and no job outstanding
   task automatic compand_format(int format);
     bit [31:0] value;
+    bit [31:0] quiet = hdr("ULN_STATUS_QUIESCED") | hdr("ULN_STATUS_IDLE");
     env.check(env.pending.size() == 0, $sformatf(
               "HARQ_FORMAT %0d written with %0d jobs outstanding", format, env.pending.size()));
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
+    env.wait_reg("ULN_REG_STATUS", quiet, quiet, 100_000, "quiesce for a HARQ_FORMAT write");
     env.write_reg("ULN_REG_HARQ_FORMAT", 32'(format));
     env.read_reg("ULN_REG_HARQ_FORMAT", value);
     env.check(value == 32'(format), $sformatf("HARQ_FORMAT reads 0x%08h after a write of %0d", value,
                                               format));
+    env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE"));
   endtask
 
   // the first transmission and the rv 2 combination of the directed pair, in one format
