@@ -41,6 +41,7 @@ static const named_value_t constants[] = {
     NAMED(ULN_REG_HARQ_STRIDE),
     NAMED(ULN_REG_HARQ_INV_STATUS),
     NAMED(ULN_REG_HARQ_INV_CLEAR),
+    NAMED(ULN_REG_HARQ_FORMAT),
     NAMED(ULN_NUM_QUEUES),
     NAMED(ULN_RING_BASE_LO),
     NAMED(ULN_RING_BASE_HI),
@@ -66,6 +67,7 @@ static const named_value_t constants[] = {
     NAMED(ULN_CAP_ENCODER),
     NAMED(ULN_CAP_HARQ),
     NAMED(ULN_CAP_RETRY),
+    NAMED(ULN_CAP_COMPAND),
     NAMED(ULN_CAP_SLOTS_SHIFT),
     NAMED(ULN_CAP_SLOTS_MASK),
     NAMED(ULN_CAP_CORES_SHIFT),
@@ -101,6 +103,10 @@ static const named_value_t constants[] = {
     NAMED(ULN_PENDING_QUEUE_MASK),
     NAMED(ULN_PENDING_SEQ_SHIFT),
     NAMED(ULN_PENDING_VALID),
+    NAMED(ULN_HARQ_FORMAT_MASK),
+    NAMED(ULN_HARQ_FORMAT_8BIT),
+    NAMED(ULN_HARQ_FORMAT_6BIT),
+    NAMED(ULN_HARQ_FORMAT_4BIT),
     NAMED(ULN_RING_CTRL_ENABLE),
     NAMED(ULN_RING_STATUS_FETCH_ERROR),
     NAMED(ULN_DESC_BYTES),
@@ -325,7 +331,7 @@ long long uln_tb_report_field(unsigned int word, const char *name) {
 }
 
 /* vector files from the bit-true model */
-enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_HARQ, VEC_HARQ_IMAGE, VEC_KINDS };
+enum { VEC_LLR, VEC_CSI, VEC_PAYLOAD, VEC_REPORT, VEC_HARQ, VEC_HARQ_IMAGE, VEC_HARQ_PRELOAD, VEC_KINDS };
 
 static const char *const job_keys[] = {
     "queue",  "op",        "bg2",        "rv",       "qm",
@@ -333,8 +339,11 @@ static const char *const job_keys[] = {
     "harq_first", "report", "offset_override", "offset",
     "retry_offset_override", "retry_offset", "lbrm", "tbs_lbrm",
     "max_iter", "scale",   "harq_pid",   "tag",      "tbs",
-    "g"};
+    "g",        "harq_format"};
 #define JOB_KEYS (sizeof(job_keys) / sizeof(job_keys[0]))
+
+/* keys from here on may be left out of a job line and then read as 0 */
+#define JOB_REQUIRED 24
 
 static const char *const default_keys[] = {"offset_bg1", "retry_offset_bg1",
                                            "offset_bg2", "retry_offset_bg2"};
@@ -380,10 +389,12 @@ static int key_index(const char *const *keys, int count, const char *key) {
   return -1;
 }
 
-/* parse "k=v k=v"; every key must be known and appear once */
-static int parse_pairs(char *text, const char *const *keys, int count,
+/* parse "k=v k=v"; every key must be known and appear at most once, and the first `required` keys
+   must all appear */
+static int parse_pairs(char *text, const char *const *keys, int count, int required,
                        long long *values, const char *where) {
   int seen[64] = {0};
+  for (int k = required; k < count; k++) values[k] = 0;
   char *save = NULL;
   for (char *tok = strtok_r(text, " \t\r\n", &save); tok;
        tok = strtok_r(NULL, " \t\r\n", &save)) {
@@ -404,9 +415,13 @@ static int parse_pairs(char *text, const char *const *keys, int count,
       snprintf(load_error, sizeof(load_error), "%s: bad value for '%s'", where, tok);
       return -1;
     }
+    if (seen[k]) {
+      snprintf(load_error, sizeof(load_error), "%s: key '%s' given twice", where, tok);
+      return -1;
+    }
     seen[k] = 1;
   }
-  for (int k = 0; k < count; k++) {
+  for (int k = 0; k < required; k++) {
     if (!seen[k]) {
       snprintf(load_error, sizeof(load_error), "%s: missing key '%s'", where, keys[k]);
       return -1;
@@ -506,7 +521,7 @@ int uln_tb_vec_load(const char *path) {
     word[wlen] = 0;
 
     if (!strcmp(word, "defaults")) {
-      if (parse_pairs(rest, default_keys, DEFAULT_KEYS, defaults, where)) goto fail;
+      if (parse_pairs(rest, default_keys, DEFAULT_KEYS, DEFAULT_KEYS, defaults, where)) goto fail;
       have_defaults = 1;
     } else if (!strcmp(word, "job")) {
       if (cur) {
@@ -525,7 +540,7 @@ int uln_tb_vec_load(const char *path) {
       memset(cur, 0, sizeof(*cur));
       memcpy(cur->defaults, defaults, sizeof(defaults));
       snprintf(cur->source, sizeof(cur->source), "%s", where);
-      if (parse_pairs(rest, job_keys, JOB_KEYS, cur->job, where)) goto fail;
+      if (parse_pairs(rest, job_keys, JOB_KEYS, JOB_REQUIRED, cur->job, where)) goto fail;
     } else if (!cur) {
       snprintf(load_error, sizeof(load_error), "%s: '%s' outside a job", where, word);
       goto fail;
@@ -541,8 +556,10 @@ int uln_tb_vec_load(const char *path) {
       if (parse_hex_bytes(cur, VEC_HARQ, rest, where)) goto fail;
     } else if (!strcmp(word, "exp_harq_image")) {
       if (parse_hex_bytes(cur, VEC_HARQ_IMAGE, rest, where)) goto fail;
+    } else if (!strcmp(word, "harq_preload")) {
+      if (parse_hex_bytes(cur, VEC_HARQ_PRELOAD, rest, where)) goto fail;
     } else if (!strcmp(word, "exp_cpl")) {
-      if (parse_pairs(rest, cpl_keys, CPL_KEYS, cur->cpl, where)) goto fail;
+      if (parse_pairs(rest, cpl_keys, CPL_KEYS, CPL_KEYS, cur->cpl, where)) goto fail;
       cur->have_cpl = 1;
     } else if (!strcmp(word, "end")) {
       if (!cur->have_cpl) {
@@ -604,7 +621,7 @@ long long uln_tb_vec_field(int job, const char *name) {
 }
 
 /* length in bytes; kind 0 llr, 1 csi, 2 expected payload, 3 expected reports, 4 expected soft buffer,
-   5 expected soft buffer of the whole process */
+   5 expected soft buffer of the whole process, 6 process bytes to place before the job */
 int uln_tb_vec_len(int job, int kind) {
   if (job < 0 || job >= job_count || kind < 0 || kind >= VEC_KINDS) return -1;
   return jobs[job].len[kind];
@@ -748,7 +765,7 @@ int uln_tb_code_load(const char *path) {
       if (parse_set(after, where)) goto done;
     } else if (!strcmp(rest, "graph")) {
       long long values[GRAPH_KEYS];
-      if (parse_pairs(after, graph_keys, GRAPH_KEYS, values, where)) goto done;
+      if (parse_pairs(after, graph_keys, GRAPH_KEYS, GRAPH_KEYS, values, where)) goto done;
       int index = (int)values[0] - 1;
       if (index < 0 || index > 1 || graph_seen[index]++ || values[1] <= 0 ||
           values[2] <= values[1]) {

@@ -56,6 +56,7 @@ class uln_tb_env;
   bit hold_cons;
   longint unsigned harq_stride;
   longint unsigned harq_base;
+  int harq_format;
   uln_tb_vec offsets_from;
   uln_tb_region cpl_region;
   uln_tb_region ring_region[NUM_QUEUES];
@@ -258,8 +259,9 @@ class uln_tb_env;
 
   function bit [31:0] capability();
     return 32'(lanes) & hdr("ULN_CAP_LANES_MASK") | (encoder_en ? hdr("ULN_CAP_ENCODER") : 0) |
-        (harq_en ? hdr("ULN_CAP_HARQ") : 0) | (retry_en ? hdr("ULN_CAP_RETRY") : 0) |
-        (32'(slots) << hdr("ULN_CAP_SLOTS_SHIFT")) | (32'(cores) << hdr("ULN_CAP_CORES_SHIFT"));
+        (harq_en ? hdr("ULN_CAP_HARQ") | hdr("ULN_CAP_COMPAND") : 0) |
+        (retry_en ? hdr("ULN_CAP_RETRY") : 0) | (32'(slots) << hdr("ULN_CAP_SLOTS_SHIFT")) |
+        (32'(cores) << hdr("ULN_CAP_CORES_SHIFT"));
   endfunction
 
   // every register against its reset value
@@ -285,6 +287,7 @@ class uln_tb_env;
     expect_reg("ULN_REG_HARQ_BASE_HI", 0);
     expect_reg("ULN_REG_HARQ_STRIDE", 0);
     expect_reg("ULN_REG_HARQ_INV_STATUS", 0);
+    expect_reg("ULN_REG_HARQ_FORMAT", 0);
     for (int i = 0; i < int'(hdr("ULN_HARQ_INV_ENTRIES")); i++) begin
       expect_addr(16'(uln_tb_harq_inv_entry_reg(i)), 0, '1, $sformatf("HARQ_INV_ENTRY %0d", i));
     end
@@ -316,6 +319,7 @@ class uln_tb_env;
         forget_jobs();
       end
     join
+    harq_format = 0;
     check(version == hdr("ULN_VERSION_VALUE"), $sformatf(
           "read in the first cycle after reset returned 0x%08h", version));
     expect_reg("ULN_REG_IRQ_ENABLE", hdr("ULN_IRQ_ERROR"));
@@ -444,21 +448,89 @@ class uln_tb_env;
     write_reg("ULN_REG_HARQ_STRIDE", stride[31:0]);
   endtask
 
+  // A forced write goes out as it is, whatever is in flight. The tracked value follows the
+  // register: a write without byte 0 or with FORMAT 3 leaves it unchanged.
+  task automatic write_harq_format(bit [31:0] value, bit [3:0] strb = 4'hF);
+    write_reg("ULN_REG_HARQ_FORMAT", value, strb);
+    if (strb[0] && (value & hdr("ULN_HARQ_FORMAT_MASK")) != 3)
+      harq_format = int'(value & hdr("ULN_HARQ_FORMAT_MASK"));
+  endtask
+
+  function bit harq_pending();
+    foreach (pending[k]) if (pending[k].value("harq") != 0) return 1;
+    return 0;
+  endfunction
+
+  // software may change the format only while no HARQ job is pending or in a slot
+  task automatic set_harq_format(int format, longint unsigned timeout = 2_000_000);
+    longint unsigned start = cycle();
+    if (format == harq_format) return;
+    while (harq_pending()) begin
+      service();
+      if (!harq_pending()) break;
+      if (cycle() - start > timeout) begin
+        fail($sformatf(
+             "HARQ jobs still pending after %0d cycles, HARQ_FORMAT stays %0d", timeout, harq_format
+             ));
+        return;
+      end
+      wait_cycles(poll_gap);
+    end
+    $display("[%0d] HARQ_FORMAT %0d -> %0d", cycle(), harq_format, format);
+    write_harq_format(32'(format));
+  endtask
+
+  function longint unsigned process_addr(int pid);
+    return harq_base + longint'(pid) * harq_stride;
+  endfunction
+
+  // The model reads a byte that no job has written as 0, so the rest of the process is cleared.
+  function void preload_harq(int pid, const ref byte unsigned image[]);
+    longint unsigned base = process_addr(pid);
+    if (image.size() > harq_stride)
+      $fatal(
+          1,
+          "FAIL: a preload of %0d bytes for process %0d exceeds HARQ_STRIDE %0d",
+          image.size(),
+          pid,
+          harq_stride
+      );
+    for (longint unsigned i = 0; i < harq_stride; i++) begin
+      harq_mem.write_byte(base + i, i < image.size() ? image[i] : 8'h00);
+    end
+  endfunction
+
+  task automatic wait_process_free(int pid, longint unsigned timeout = 2_000_000);
+    longint unsigned start = cycle();
+    forever begin
+      bit busy = 0;
+      foreach (pending[k]) begin
+        if (pending[k].value("harq") != 0 && pending[k].value("harq_pid") == pid) busy = 1;
+      end
+      if (!busy) return;
+      if (cycle() - start > timeout) begin
+        fail($sformatf("process %0d still held after %0d cycles", pid, timeout));
+        return;
+      end
+      service();
+      wait_cycles(poll_gap);
+    end
+  endtask
+
   // soft-buffer blocks of a HARQ job, the only lines the HARQ master may reach while it runs
   function void add_harq_regions(uln_tb_job job);
-    int ncb = job.vec.n_cb();
-    job.harq_addr = harq_base + longint'(job.value("harq_pid")) * harq_stride;
+    job.harq_addr = process_addr(int'(job.value("harq_pid")));
     job.harq_process = int'(job.value("harq_pid"));
     if (job.no_data || !harq_en) return;
-    check_space(job.harq_addr, longint'(job.vec.c) * job.vec.soft_stride(), {
-                job.name(), " soft buffer"});
+    check_space(job.harq_addr, longint'(job.vec.c) * job.soft_stride(), $sformatf(
+                "%s soft buffer", job.name()));
     for (int r = 0; r < job.vec.c; r++) begin
       job.harq_regions.push_back(harq_mem.add_region(
                                  $sformatf(
                                      "%s soft block %0d", job.name(), r
                                  ),
-                                 job.harq_addr + longint'(r) * job.vec.soft_stride(),
-                                 ncb,
+                                 job.harq_addr + longint'(r) * job.soft_stride(),
+                                 job.block_bytes(),
                                  1
                                  ));
     end
@@ -501,7 +573,7 @@ class uln_tb_env;
         ncb = 3 * job.value("tbs_lbrm") / (2 * c);
       if (ncb <= uln_tb_segment(tbs, bg2, "k") - 2 * zc) return int'(hdr("ULN_ST_DESC_ERROR"));
     end
-    if (job.value("harq") != 0 && c * ((job.vec.n_cb() + 63) / 64 * 64) > harq_stride)
+    if (job.value("harq") != 0 && c * job.soft_stride() > harq_stride)
       return int'(hdr("ULN_ST_DESC_ERROR"));
     return -1;
   endfunction
@@ -543,6 +615,13 @@ class uln_tb_env;
             name,
             job.vec.defaults[name]
         );
+    end
+    if (harq_en && job.harq_job() && !job.no_data) begin
+      set_harq_format(job.harq_format());
+      if (job.vec.harq_preload.size() != 0) begin
+        wait_process_free(int'(job.value("harq_pid")));
+        preload_harq(int'(job.value("harq_pid")), job.vec.harq_preload);
+      end
     end
     wait_ring_room(q);
 
@@ -1049,40 +1128,58 @@ class uln_tb_env;
     end
   endfunction
 
-  // the soft buffer holds the model's combined values once the record is written
+  // The soft buffer holds the model's packed bytes once the record is written, D bytes per block.
+  // In format 0 a byte is a position.
   function void check_soft_buffer(uln_tb_job job);
     string who = job.name();
-    int ncb = job.vec.n_cb();
+    int bytes = job.block_bytes();
+    int format = job.harq_format();
+    int column = uln_tb_vec::column_bytes(format, job.vec.zc);
     int mismatches = 0;
-    if (job.vec.harq.size() != job.vec.c * ncb) begin
+    if (job.vec.harq.size() != job.vec.c * bytes) begin
       fail($sformatf(
-           "%s: vector holds %0d soft bytes for %0d blocks of %0d",
+           "%s: vector holds %0d soft bytes for %0d blocks of %0d in format %0d",
            who,
            job.vec.harq.size(),
            job.vec.c,
-           ncb
+           bytes,
+           format
            ));
       return;
     end
     for (int r = 0; r < job.vec.c; r++) begin
-      for (int i = 0; i < ncb; i++) begin
-        longint unsigned addr = job.harq_addr + longint'(r) * job.vec.soft_stride() + i;
+      for (int i = 0; i < bytes; i++) begin
+        longint unsigned addr = job.harq_addr + longint'(r) * job.soft_stride() + i;
         byte unsigned got = harq_mem.read_byte(addr);
-        byte unsigned want = job.vec.harq[r*ncb+i];
+        byte unsigned want = job.vec.harq[r*bytes+i];
         if (got != want) begin
           if (mismatches < 4) begin
-            fail($sformatf(
-                 "%s: soft buffer block %0d position %0d is %0d, model %0d",
-                 who,
-                 r,
-                 i,
-                 $signed(
-                     got
-                 ),
-                 $signed(
-                     want
-                 )
-                 ));
+            if (format == 0) begin
+              fail($sformatf(
+                   "%s: soft buffer block %0d position %0d is %0d, model %0d",
+                   who,
+                   r,
+                   i,
+                   $signed(
+                       got
+                   ),
+                   $signed(
+                       want
+                   )
+                   ));
+            end else begin
+              fail($sformatf(
+                   "%s: soft buffer block %0d byte %0d (format %0d, column %0d byte %0d) is 0x%02h, model 0x%02h",
+                   who,
+                   r,
+                   i,
+                   format,
+                   i / column,
+                   i % column,
+                   got,
+                   want
+                   ));
+            end
           end
           mismatches++;
         end

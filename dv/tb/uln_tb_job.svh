@@ -26,7 +26,8 @@ class uln_tb_vec;
       "harq_pid",
       "tag",
       "tbs",
-      "g"
+      "g",
+      "harq_format"
   };
   static
   string
@@ -55,6 +56,7 @@ class uln_tb_vec;
   byte unsigned report[];
   byte unsigned harq[];
   byte unsigned harq_image[];
+  byte unsigned harq_preload[];
 
   // segmentation
   int c;
@@ -77,6 +79,11 @@ class uln_tb_vec;
     copy_bytes(3, report);
     copy_bytes(4, harq);
     copy_bytes(5, harq_image);
+    copy_bytes(6, harq_preload);
+    if (!(field["harq_format"] inside {[0 : 2]}))
+      $fatal(
+          1, "FAIL: %s: harq_format %0d is not a soft-buffer format", source, field["harq_format"]
+      );
     c = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "c"));
     zc = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "zc"));
     k_prime = int'(uln_tb_segment(field["tbs"], int'(field["bg2"]), "k_prime"));
@@ -105,9 +112,46 @@ class uln_tb_vec;
     return limited < n ? int'(limited) : n;
   endfunction
 
-  // bytes between blocks of one process in the soft buffer
-  function int soft_stride();
-    return (n_cb() + 63) / 64 * 64;
+  // soft-buffer layout; a format of -1 means the vector's own
+  function int harq_format();
+    return int'(field["harq_format"]);
+  endfunction
+
+  static function int code_width(int format);
+    case (format)
+      1: return 6;
+      2: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
+  static function int column_bytes(int format, int positions);
+    return (code_width(format) * positions + 7) / 8;
+  endfunction
+
+  function int columns();
+    return (n_cb() + zc - 1) / zc;
+  endfunction
+
+  function int last_column();
+    return n_cb() - (columns() - 1) * zc;
+  endfunction
+
+  // byte offset of column j within a block
+  function int column_offset(int j, int format = -1);
+    if (format < 0) format = harq_format();
+    return j * column_bytes(format, zc);
+  endfunction
+
+  // D, the bytes of one block
+  function int block_bytes(int format = -1);
+    if (format < 0) format = harq_format();
+    return (columns() - 1) * column_bytes(format, zc) + column_bytes(format, last_column());
+  endfunction
+
+  // S, the bytes between blocks of one process
+  function int soft_stride(int format = -1);
+    return (block_bytes(format) + 63) / 64 * 64;
   endfunction
 
   // largest E over the blocks exceeds the non-filler positions of the circular buffer
@@ -208,6 +252,23 @@ class uln_tb_job;
   function longint value(string key);
     if (overrides.exists(key)) return overrides[key];
     return vec.get(key);
+  endfunction
+
+  // soft-buffer format the job is posted under
+  function int harq_format();
+    return int'(value("harq_format"));
+  endfunction
+
+  function int block_bytes();
+    return vec.block_bytes(harq_format());
+  endfunction
+
+  function int soft_stride();
+    return vec.soft_stride(harq_format());
+  endfunction
+
+  function bit harq_job();
+    return value("op") == 1 && value("harq") != 0;
   endfunction
 
   function string name();

@@ -262,6 +262,10 @@ class uln_tb_tests;
     rw_reserved(16'(hdr("ULN_REG_HARQ_BASE_LO")), field_bits(31, 6), 0, "HARQ_BASE_LO");
     rw_reserved(16'(hdr("ULN_REG_HARQ_BASE_HI")), field_bits(15, 0), 0, "HARQ_BASE_HI");
     rw_reserved(16'(hdr("ULN_REG_HARQ_STRIDE")), field_bits(31, 6), 0, "HARQ_STRIDE");
+    ones_then_zeros(16'(hdr("ULN_REG_HARQ_FORMAT")), 0, 0, "HARQ_FORMAT (FORMAT 3 ignored)");
+    env.axil.write(16'(hdr("ULN_REG_HARQ_FORMAT")), 32'hFFFF_FFFE);
+    env.expect_addr(16'(hdr("ULN_REG_HARQ_FORMAT")), 2, '1, "HARQ_FORMAT after writing 0xFFFFFFFE");
+    env.axil.write(16'(hdr("ULN_REG_HARQ_FORMAT")), 0);
     ro_reserved(16'(hdr("ULN_REG_HARQ_INV_STATUS")), 0, "HARQ_INV_STATUS");
     wo_reserved(16'(hdr("ULN_REG_HARQ_INV_CLEAR")), "HARQ_INV_CLEAR");
     for (int i = 0; i < int'(hdr("ULN_HARQ_INV_ENTRIES")); i++)
@@ -281,6 +285,7 @@ class uln_tb_tests;
 
   task automatic test_regs();
     bit [31:0] value;
+    bit [31:0] harq_formats[] = '{1, 2, 3, 0};
     bit [15:0] undefined[] = '{
         16'h0028,
         16'h002C,
@@ -288,7 +293,6 @@ class uln_tb_tests;
         16'h003C,
         16'h0054,
         16'h005C,
-        16'h0074,
         16'h007C,
         16'h00B0,
         16'h00C0,
@@ -315,6 +319,12 @@ class uln_tb_tests;
     rw_field(16'(hdr("ULN_REG_HARQ_BASE_LO")), 32'hFFFF_FFC0, 32'h3F, "HARQ_BASE_LO");
     rw_field(16'(hdr("ULN_REG_HARQ_BASE_HI")), 32'h0000_FFFF, 0, "HARQ_BASE_HI");
     rw_field(16'(hdr("ULN_REG_HARQ_STRIDE")), 32'hFFFF_FFC0, 32'h3F, "HARQ_STRIDE");
+    foreach (harq_formats[i]) begin
+      env.axil.write(16'(hdr("ULN_REG_HARQ_FORMAT")), harq_formats[i]);
+      env.expect_addr(16'(hdr("ULN_REG_HARQ_FORMAT")), harq_formats[i] == 3 ? 2 : harq_formats[i],
+                      '1, $sformatf("HARQ_FORMAT after writing %0d", harq_formats[i]));
+    end
+    env.axil.write(16'(hdr("ULN_REG_HARQ_FORMAT")), 0);
     rw_field(16'(hdr("ULN_REG_CPL_BASE_LO")), 32'hFFFF_FFE0, 32'h1F, "CPL_BASE_LO");
     rw_field(16'(hdr("ULN_REG_CPL_BASE_HI")), 32'h0000_FFFF, 0, "CPL_BASE_HI");
     rw_field(16'(hdr("ULN_REG_CPL_SIZE")), 32'h0000_FFFF, 0, "CPL_SIZE");

@@ -642,7 +642,7 @@
 
   // every byte of the job's process, between and past its blocks too
   function void harq_check_image(uln_tb_job job);
-    int stride = job.vec.soft_stride();
+    int stride = job.soft_stride();
     int mismatches = 0;
     env.check(job.vec.harq_image.size() != 0 && job.vec.harq_image.size() <= env.harq_stride,
               $sformatf("%s: vector holds %0d soft bytes for a HARQ_STRIDE of %0d", job.name(),

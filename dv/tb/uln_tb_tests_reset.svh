@@ -33,6 +33,7 @@
     expected[int'(hdr("ULN_REG_HARQ_STRIDE"))] = 0;
     expected[int'(hdr("ULN_REG_HARQ_INV_STATUS"))] = 0;
     expected[int'(hdr("ULN_REG_HARQ_INV_CLEAR"))] = 0;
+    expected[int'(hdr("ULN_REG_HARQ_FORMAT"))] = 0;
     for (int i = 0; i < int'(hdr("ULN_HARQ_INV_ENTRIES")); i++) begin
       expected[uln_tb_harq_inv_entry_reg(i)] = 0;
     end

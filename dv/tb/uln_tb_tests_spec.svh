@@ -1464,7 +1464,8 @@
   // CAPABILITY built from the field positions of the register table
   function bit [31:0] capability_fields();
     return 32'(env.lanes) | 32'(env.encoder_en) << 12 | 32'(env.harq_en) << 13 |
-        32'(env.retry_en) << 14 | 32'(env.slots) << 16 | 32'(env.cores) << 20;
+        32'(env.retry_en) << 14 | 32'(env.harq_en) << 15 | 32'(env.slots) << 16 |
+        32'(env.cores) << 20;
   endfunction
 
   function void expect_unsupported(uln_tb_job job);
