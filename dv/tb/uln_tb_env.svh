@@ -202,8 +202,11 @@ class uln_tb_env;
   endtask
 
   // registers
+  // a write of HARQ_FORMAT by name also updates the value the environment keeps
   task automatic write_reg(string name, bit [31:0] value, bit [3:0] strb = 4'hF);
     axil.write(16'(hdr(name)), value, strb);
+    if (name == "ULN_REG_HARQ_FORMAT" && strb[0] && (value & hdr("ULN_HARQ_FORMAT_MASK")) != 3)
+      harq_format = int'(value & hdr("ULN_HARQ_FORMAT_MASK"));
   endtask
 
   task automatic read_reg(string name, output bit [31:0] value);
@@ -448,12 +451,9 @@ class uln_tb_env;
     write_reg("ULN_REG_HARQ_STRIDE", stride[31:0]);
   endtask
 
-  // A forced write goes out as it is, whatever is in flight. The tracked value follows the
-  // register: a write without byte 0 or with FORMAT 3 leaves it unchanged.
+  // a forced write goes out as it is, whatever is in flight
   task automatic write_harq_format(bit [31:0] value, bit [3:0] strb = 4'hF);
     write_reg("ULN_REG_HARQ_FORMAT", value, strb);
-    if (strb[0] && (value & hdr("ULN_HARQ_FORMAT_MASK")) != 3)
-      harq_format = int'(value & hdr("ULN_HARQ_FORMAT_MASK"));
   endtask
 
   function bit harq_pending();
