@@ -36,7 +36,7 @@
               "HARQ_FORMAT %0d written with %0d jobs outstanding", format, env.pending.size()));
     env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE") | hdr("ULN_CONTROL_QUIESCE"));
     env.wait_reg("ULN_REG_STATUS", quiet, quiet, 100_000, "quiesce for a HARQ_FORMAT write");
-    env.write_reg("ULN_REG_HARQ_FORMAT", 32'(format));
+    env.write_harq_format(32'(format));
     env.read_reg("ULN_REG_HARQ_FORMAT", value);
     env.check(value == 32'(format), $sformatf("HARQ_FORMAT reads 0x%08h after a write of %0d", value,
                                               format));
@@ -304,6 +304,8 @@
     if (vec.c != 1 || vec.get("harq_format") != format)
       $fatal(1, "FAIL: %s process %0d is not one block in format %0d", COMPAND_LARGE, pid, format);
     compand_bounds(vec, format, bytes, least, most);
+    env.check(bytes == vec.block_bytes(format), $sformatf(
+              "%s: D %0d here, %0d in the environment", what, bytes, vec.block_bytes(format)));
     job = harq_job(vec, 0, pid, what);
     env.post(job);
     env.drain(2_000_000, what);
