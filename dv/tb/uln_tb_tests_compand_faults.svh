@@ -278,8 +278,12 @@
       jobs++;
     end
     if (epoch.size() != 0) compand_epoch(epochs++, formats[$], epoch);
-    $display("compand random: %0d jobs in %0d epochs, formats %p, HARQ jobs per format %p", jobs,
-             epochs, formats, counts);
+    begin
+      string order = "";
+      foreach (formats[i]) order = {order, i == 0 ? "" : " ", $sformatf("%0d", formats[i])};
+      $display("compand random: %0d jobs in %0d epochs of formats %s, HARQ jobs in formats 0, 1 and 2: %0d, %0d and %0d",
+               jobs, epochs, order, counts[0], counts[1], counts[2]);
+    end
     env.check(epochs >= 4 && counts[0] != 0 && counts[1] != 0 && counts[2] != 0, $sformatf(
               "%s holds %0d epochs and HARQ jobs per format %p", COMPAND_SMALL, epochs, counts));
   endtask
