@@ -51,6 +51,7 @@ class uln_tb_tests;
         if (!found) run_random(name, found);
         if (!found) run_reset(name, found);
         if (!found) run_addr(name, found);
+        if (!found) run_compand(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -72,6 +73,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_random_reset.svh"
   `include "uln_tb_tests_reset.svh"
   `include "uln_tb_tests_addr.svh"
+  `include "uln_tb_tests_compand.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);
