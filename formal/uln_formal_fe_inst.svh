@@ -44,5 +44,6 @@
       .retry_offset_bg2(),
       .harq_base(),
       .harq_stride(),
+      .harq_format(),
       .irq()
   );

@@ -26,6 +26,7 @@
 #define ULN_REG_HARQ_STRIDE         0x0068u
 #define ULN_REG_HARQ_INV_STATUS     0x006Cu
 #define ULN_REG_HARQ_INV_CLEAR      0x0070u
+#define ULN_REG_HARQ_FORMAT         0x0074u
 #define ULN_REG_HARQ_INV_ENTRY(i)   (0x0080u + 4u * (i))
 #define ULN_REG_PENDING_ABORT(i)    (0x00A0u + 4u * (i))
 
@@ -70,6 +71,7 @@
 #define ULN_CAP_ENCODER             (1u << 12)
 #define ULN_CAP_HARQ                (1u << 13)
 #define ULN_CAP_RETRY               (1u << 14)
+#define ULN_CAP_COMPAND             (1u << 15)
 #define ULN_CAP_SLOTS_SHIFT         16
 #define ULN_CAP_SLOTS_MASK          (0xFu << ULN_CAP_SLOTS_SHIFT)
 #define ULN_CAP_CORES_SHIFT         20
@@ -132,6 +134,12 @@
 #define ULN_PENDING_SEQ_SHIFT       16
 #define ULN_PENDING_SEQ_MASK        0xFFFFu
 #define ULN_PENDING_VALID           (1u << 15)
+
+/* HARQ_FORMAT, soft-buffer format; a write of 3 is ignored */
+#define ULN_HARQ_FORMAT_MASK        0x3u
+#define ULN_HARQ_FORMAT_8BIT        0u
+#define ULN_HARQ_FORMAT_6BIT        1u
+#define ULN_HARQ_FORMAT_4BIT        2u
 
 /* ring CTRL and STATUS */
 #define ULN_RING_CTRL_ENABLE        (1u << 0)

@@ -73,7 +73,9 @@ bind uln_job_fe uln_fe_chk #(
     .harq_owner(u_harq_lock.owner),
     .harq_entry_valid(harq_entry_valid),
     .harq_entry_pid(harq_entry_pid),
-    .harq_full_event(u_harq_lock.full_event)
+    .harq_full_event(u_harq_lock.full_event),
+    .harq_format(harq_format),
+    .harq_format_write(u_regs.wr_global && (u_regs.wr_offset == u_regs.REG_HARQ_FORMAT))
 );
 
 bind uln_job_fe uln_harq_hold_chk #(

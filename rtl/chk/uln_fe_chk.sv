@@ -85,7 +85,11 @@ module uln_fe_chk
     input logic [MAX_JOB_SLOTS-1:0] harq_owner,
     input logic [HARQ_INVALID_ENTRIES-1:0] harq_entry_valid,
     input logic [HARQ_PID_W-1:0] harq_entry_pid[HARQ_INVALID_ENTRIES],
-    input logic harq_full_event
+    input logic harq_full_event,
+
+    // soft-buffer format
+    input logic [HARQ_FMT_W-1:0] harq_format,
+    input logic harq_format_write
 );
 
   localparam logic [AXIL_ADDR_W-1:0] ABORT_OFFSET = 16'h0030;
@@ -207,6 +211,12 @@ module uln_fe_chk
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open);
   a_abort_outcome_first :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && abort_write |-> !abort_busy);
+
+  // HARQ_FORMAT never holds the reserved value and changes only by its own write
+  a_harq_format_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) harq_format != HARQ_FMT_W'(3));
+  a_harq_format_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !harq_format_write |=> $stable(harq_format));
 
   // descriptor fetch
   a_fetch_req_hold :

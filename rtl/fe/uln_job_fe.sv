@@ -52,6 +52,7 @@ module uln_job_fe
     output logic [OFFSET_W-1:0] retry_offset_bg2,
     output logic [AXI_ADDR_W-1:0] harq_base,
     output logic [31:0] harq_stride,
+    output logic [HARQ_FMT_W-1:0] harq_format,
 
     output logic irq
 );
@@ -196,6 +197,7 @@ module uln_job_fe
       .retry_offset_bg2(retry_offset_bg2),
       .harq_base(harq_base),
       .harq_stride(harq_stride),
+      .harq_format(harq_format),
       .ring_base(ring_base),
       .ring_size(ring_size),
       .ring_prod(ring_prod),

@@ -41,6 +41,7 @@ module uln_regs
     output logic [OFFSET_W-1:0] retry_offset_bg2,
     output logic [AXI_ADDR_W-1:0] harq_base,
     output logic [31:0] harq_stride,
+    output logic [HARQ_FMT_W-1:0] harq_format,
 
     // descriptor rings
     output logic [AXI_ADDR_W-1:0] ring_base[NUM_QUEUES],
@@ -124,6 +125,7 @@ module uln_regs
   localparam logic [7:0] REG_HARQ_STRIDE = 8'h68;
   localparam logic [7:0] REG_HARQ_INV_STATUS = 8'h6C;
   localparam logic [7:0] REG_HARQ_INV_CLEAR = 8'h70;
+  localparam logic [7:0] REG_HARQ_FORMAT = 8'h74;
   localparam logic [7:0] REG_HARQ_INV_ENTRY = 8'h80;
   localparam logic [7:0] REG_PENDING_ABORT = 8'hA0;
 
@@ -152,7 +154,7 @@ module uln_regs
   localparam logic [31:0] OFFSET_BG2_RESET = 32'h0000_0203;
 
   localparam logic [31:0] CAPABILITY_VALUE = {
-    8'h00, 4'(NUM_CORES), 4'(JOB_SLOTS), 1'b0, RETRY_EN, HARQ_EN, ENCODER_EN, 2'b00, 10'(LANES)
+    8'h00, 4'(NUM_CORES), 4'(JOB_SLOTS), HARQ_EN, RETRY_EN, HARQ_EN, ENCODER_EN, 2'b00, 10'(LANES)
   };
 
   typedef enum logic [1:0] {
@@ -204,6 +206,7 @@ module uln_regs
   logic [31:0] offset_bg2_reg;
   logic [AXI_ADDR_W-1:BASE_LSB] harq_base_reg;
   logic [31:BASE_LSB] harq_stride_reg;
+  logic [HARQ_FMT_W-1:0] harq_format_next;
   logic [AXI_ADDR_W-1:BASE_LSB] ring_base_reg[NUM_QUEUES];
   logic [AXI_ADDR_W-1:CPL_BASE_LSB] cpl_base_reg;
   logic status_idle;
@@ -306,6 +309,9 @@ module uln_regs
     end
   end
 
+  // format 3 is reserved, so a write that would store it leaves the register as it was
+  assign harq_format_next = HARQ_FMT_W'(merge(32'(harq_format), wr_data, wr_mask));
+
   // global registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -321,6 +327,7 @@ module uln_regs
       coal_timer <= '0;
       harq_base_reg <= '0;
       harq_stride_reg <= '0;
+      harq_format <= HARQ_FMT_8BIT;
     end else if (wr_global) begin
       case (wr_offset)
         REG_CONTROL: begin
@@ -355,6 +362,11 @@ module uln_regs
         end
         REG_HARQ_STRIDE: begin
           harq_stride_reg <= LOW_W'(merge({harq_stride_reg, 6'b0}, wr_data, wr_mask) >> BASE_LSB);
+        end
+        REG_HARQ_FORMAT: begin
+          if (harq_format_next != HARQ_FMT_W'(3)) begin
+            harq_format <= harq_format_next;
+          end
         end
         default: ;
       endcase
@@ -520,6 +532,7 @@ module uln_regs
       REG_HARQ_BASE_HI: global_word = {16'h0, harq_base_reg[AXI_ADDR_W-1:32]};
       REG_HARQ_STRIDE: global_word = {harq_stride_reg, 6'b0};
       REG_HARQ_INV_STATUS: global_word = {23'h0, harq_table_full, 4'h0, harq_entry_count};
+      REG_HARQ_FORMAT: global_word = 32'(harq_format);
       default: begin
         for (int i = 0; i < HARQ_INVALID_ENTRIES; i++) begin
           if ({rd_addr[7:2], 2'b00} == REG_HARQ_INV_ENTRY + 8'(4 * i)) begin

@@ -154,6 +154,7 @@ module uln_top
   logic [OFFSET_W-1:0] retry_offset_bg2;
   logic [AXI_ADDR_W-1:0] harq_base;
   logic [31:0] harq_stride;
+  logic [HARQ_FMT_W-1:0] harq_format;
 
   // job front end
   uln_job_fe #(
@@ -200,6 +201,7 @@ module uln_top
       .retry_offset_bg2(retry_offset_bg2),
       .harq_base(harq_base),
       .harq_stride(harq_stride),
+      .harq_format(harq_format),
       .irq(irq)
   );
 
@@ -271,6 +273,7 @@ module uln_top
       .offset_bg2(offset_bg2),
       .retry_offset_bg2(retry_offset_bg2),
       .harq_stride(harq_stride),
+      .harq_format(harq_format),
       .kill(kill),
       .blk(blk)
   );

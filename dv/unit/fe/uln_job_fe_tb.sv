@@ -129,6 +129,7 @@ module uln_job_fe_tb;
   logic [OFFSET_W-1:0] retry_offset_bg2;
   logic [AXI_ADDR_W-1:0] harq_base;
   logic [31:0] harq_stride;
+  logic [HARQ_FMT_W-1:0] harq_format;
   logic irq;
 
   uln_job_fe #(
@@ -175,6 +176,7 @@ module uln_job_fe_tb;
       .retry_offset_bg2(retry_offset_bg2),
       .harq_base(harq_base),
       .harq_stride(harq_stride),
+      .harq_format(harq_format),
       .irq(irq)
   );
 
