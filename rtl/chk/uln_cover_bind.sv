@@ -84,7 +84,10 @@ bind uln_seg_calc uln_seg_cover u_seg_cover (
       (state == CHECK) && opcode_bad
     }),
     .kill_calc(slot_killed && (state != IDLE) && (state != EMIT) && (state != JOB_END)),
-    .kill_emit(slot_killed && (state == EMIT) && out_free)
+    .kill_emit(slot_killed && (state == EMIT) && out_free),
+    .harq_format(harq_format),
+    .stride_error((state == STRIDE_CHECK) && (harq_bytes > harq_stride)),
+    .job_format(job_format)
 );
 
 bind uln_dec_seq uln_seq_cover u_seq_cover (

@@ -54,20 +54,30 @@ module uln_seg_chk_calc
 
   // per slot token order
   logic [MAX_JOB_SLOTS-1:0] active;
+  logic [MAX_JOB_SLOTS-1:0] slot_harq;
   logic [BLOCK_W-1:0] next_block[MAX_JOB_SLOTS];
   logic [31:0] next_llr[MAX_JOB_SLOTS];
+  logic [HARQ_FMT_W-1:0] first_format[MAX_JOB_SLOTS];
+  logic [N_W-1:0] first_bytes[MAX_JOB_SLOTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= '0;
+      slot_harq <= '0;
       for (int s = 0; s < int'(MAX_JOB_SLOTS); s++) begin
         next_block[s] <= '0;
-        next_llr[s]   <= '0;
+        next_llr[s] <= '0;
+        first_format[s] <= '0;
+        first_bytes[s] <= '0;
       end
     end else begin
       if (blk_fire && blk_kind == TOK_BLOCK) begin
         next_block[blk_slot] <= blk_params.block + 1'b1;
         next_llr[blk_slot]   <= blk_llr_offset + 32'(blk_params.e);
+        if (blk_params.block == '0) begin
+          first_format[blk_slot] <= blk_params.harq_format;
+          first_bytes[blk_slot]  <= blk_params.harq_block_bytes;
+        end
       end
       if (blk_fire && blk_kind == TOK_JOB_END) begin
         active[blk_slot] <= 1'b0;
@@ -76,6 +86,7 @@ module uln_seg_chk_calc
       end
       if (job_fire) begin
         active[job_slot] <= 1'b1;
+        slot_harq[job_slot] <= job.desc.harq_en;
       end
     end
   end
@@ -133,6 +144,52 @@ module uln_seg_chk_calc
       blk_params.blocks <= BLOCK_W'(MAX_BLOCKS) &&
       blk_params.tb_crc_in_block == (blk_params.blocks == BLOCK_W'(1)) &&
       blk_params.zc == (ZC_W'(blk_params.zc_a) << blk_params.zc_j));
+
+  // soft-buffer layout, worked out here with divides since this is never synthesized
+  int unsigned code_bits;
+  int unsigned columns;
+  int unsigned last_lanes;
+  int unsigned data_bytes;
+
+  always_comb begin
+    unique case (blk_params.harq_format)
+      HARQ_FMT_6BIT: code_bits = 6;
+      HARQ_FMT_4BIT: code_bits = 4;
+      default: code_bits = 8;
+    endcase
+    columns = 1;
+    if (blk_params.zc != '0) begin
+      columns = (int'(blk_params.ncb) + int'(blk_params.zc) - 1) / int'(blk_params.zc);
+    end
+    last_lanes = int'(blk_params.ncb) - (columns - 1) * int'(blk_params.zc);
+    data_bytes = (columns - 1) * ((code_bits * int'(blk_params.zc) + 7) / 8) +
+        (code_bits * last_lanes + 7) / 8;
+  end
+
+  a_harq_format_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid && blk_kind == TOK_BLOCK |-> blk_params.harq_format != HARQ_FMT_W'(3));
+
+  a_harq_off_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid && blk_kind == TOK_BLOCK && !slot_harq[blk_slot] |->
+      blk_params.harq_format == '0 && blk_params.harq_block_bytes == '0);
+
+  a_harq_bytes_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid && blk_kind == TOK_BLOCK && slot_harq[blk_slot] |->
+      blk_params.harq_block_bytes[5:0] == '0 && 32'(blk_params.harq_block_bytes) >= data_bytes);
+
+  a_harq_bytes_least :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid && blk_kind == TOK_BLOCK && slot_harq[blk_slot] |->
+      32'(blk_params.harq_block_bytes) < data_bytes + 64);
+
+  a_harq_format_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid && blk_kind == TOK_BLOCK && blk_params.block != '0 |->
+      blk_params.harq_format == first_format[blk_slot] &&
+      blk_params.harq_block_bytes == first_bytes[blk_slot]);
 
 endmodule
 

@@ -13,7 +13,10 @@ module uln_seg_cover
     input logic [1:0] rv,
     input logic [9:0] rule_error,
     input logic kill_calc,
-    input logic kill_emit
+    input logic kill_emit,
+    input logic [HARQ_FMT_W-1:0] harq_format,
+    input logic stride_error,
+    input logic [HARQ_FMT_W-1:0] job_format
 );
 
   logic decode_block;
@@ -126,6 +129,30 @@ module uln_seg_cover
   cover property (@(posedge clk) disable iff (!rst_n) rule_error[8]);
   c_rule_e_range :
   cover property (@(posedge clk) disable iff (!rst_n) rule_error[9]);
+
+  // soft-buffer formats
+  logic [HARQ_FMT_W-1:0] last_format;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_format <= '0;
+    end else begin
+      last_format <= harq_format;
+    end
+  end
+
+  c_harq_format_change :
+  cover property (@(posedge clk) disable iff (!rst_n) harq_format != last_format);
+  c_harq_block_6bit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.harq_format == HARQ_FMT_6BIT);
+  c_harq_block_4bit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decode_block && blk_params.harq_format == HARQ_FMT_4BIT);
+  c_rule_harq_stride_6bit :
+  cover property (@(posedge clk) disable iff (!rst_n) stride_error && job_format == HARQ_FMT_6BIT);
+  c_rule_harq_stride_4bit :
+  cover property (@(posedge clk) disable iff (!rst_n) stride_error && job_format == HARQ_FMT_4BIT);
 
   // kills
   c_kill_calc :

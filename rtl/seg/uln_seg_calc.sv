@@ -14,6 +14,7 @@ module uln_seg_calc
     input logic [OFFSET_W-1:0] offset_bg2,
     input logic [OFFSET_W-1:0] retry_offset_bg2,
     input logic [31:0] harq_stride,
+    input logic [HARQ_FMT_W-1:0] harq_format,
     input logic [MAX_JOB_SLOTS-1:0] kill,
     uln_blk_if.source blk
 );
@@ -25,7 +26,7 @@ module uln_seg_calc
   localparam int unsigned TBS_MAX_BG1 = MAX_BLOCKS * (KCB_BG1 - CB_CRC_BITS) - 24;
   localparam int unsigned TBS_MAX_BG2 = MAX_BLOCKS * (KCB_BG2 - CB_CRC_BITS) - 24;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     IDLE,
     CHECK,
     SIZE,
@@ -45,6 +46,9 @@ module uln_seg_calc
     NCB_MIN,
     NCB_SPAN,
     NCB_CHECK,
+    DIV_COLUMNS,
+    MUL_COLUMNS,
+    ROUND_BYTES,
     MUL_STRIDE,
     STRIDE_CHECK,
     MUL_K0,
@@ -101,6 +105,12 @@ module uln_seg_calc
   logic [N_W-1:0] ncb;
   logic [DIV_W-1:0] ncb_quotient;
   logic [N_W:0] ncb_end;
+  logic [HARQ_FMT_W-1:0] job_format;
+  logic [MUL_B_W-1:0] full_columns;
+  logic [ZC_W-1:0] last_lanes;
+  logic [ZC_W-1:0] zc_bytes;
+  logic [ZC_W-1:0] last_bytes;
+  logic [N_W-1:0] harq_data_bytes;
   logic [31:0] harq_block_bytes;
   logic [31:0] harq_bytes;
   logic [DIV_W-1:0] k0_product;
@@ -141,7 +151,7 @@ module uln_seg_calc
   logic [K_W-1:0] div_quotient_up;
 
   assign div_state = (state == DIV_BLOCKS) || (state == DIV_KPRIME) || (state == DIV_NCB) ||
-      (state == DIV_K0) || (state == DIV_SYMBOLS) || (state == DIV_E);
+      (state == DIV_COLUMNS) || (state == DIV_K0) || (state == DIV_SYMBOLS) || (state == DIV_E);
   assign div_start_valid = div_state && !div_started;
   assign div_finish = div_state && div_started && div_done_valid;
   assign div_quotient_up = K_W'(div_quotient) + K_W'(div_remainder != '0);
@@ -161,6 +171,10 @@ module uln_seg_calc
       DIV_NCB: begin
         div_dividend = lbrm_limit;
         div_divisor  = DIV_W'({blocks, 1'b0});
+      end
+      DIV_COLUMNS: begin
+        div_dividend = DIV_W'(ncb);
+        div_divisor  = DIV_W'(zc);
       end
       DIV_K0: begin
         div_dividend = k0_product;
@@ -202,7 +216,7 @@ module uln_seg_calc
   logic [MUL_B_W-1:0] mul_b_init;
 
   assign mul_state = (state == MUL_CRC) || (state == MUL_K) || (state == MUL_N) ||
-      (state == MUL_STRIDE) || (state == MUL_K0) || (state == MUL_K0_ZC) ||
+      (state == MUL_COLUMNS) || (state == MUL_STRIDE) || (state == MUL_K0) || (state == MUL_K0_ZC) ||
       (state == MUL_SYMBOLS) || (state == MUL_E);
 
   always_comb begin
@@ -220,6 +234,10 @@ module uln_seg_calc
       MUL_N: begin
         mul_a_init = 32'(zc);
         mul_b_init = bg2 ? MUL_B_W'(BG2_COLS - 2) : MUL_B_W'(BG1_COLS - 2);
+      end
+      MUL_COLUMNS: begin
+        mul_a_init = 32'(zc_bytes);
+        mul_b_init = full_columns;
       end
       MUL_STRIDE: begin
         mul_a_init = harq_block_bytes;
@@ -267,6 +285,16 @@ module uln_seg_calc
       2'd2: return bg2_sel ? MUL_B_W'(25) : MUL_B_W'(33);
       2'd3: return bg2_sel ? MUL_B_W'(43) : MUL_B_W'(56);
       default: return '0;
+    endcase
+  endfunction
+
+  // bytes of a stored column of the given number of positions
+  function automatic logic [ZC_W-1:0] column_bytes(input logic [HARQ_FMT_W-1:0] format,
+                                                   input logic [ZC_W-1:0] lanes);
+    unique case (format)
+      HARQ_FMT_6BIT: return lanes - (lanes >> 2);
+      HARQ_FMT_4BIT: return (lanes >> 1) + ZC_W'(lanes[0]);
+      default: return lanes;
     endcase
   endfunction
 
@@ -391,10 +419,20 @@ module uln_seg_calc
           if (ncb_end <= (N_W + 1)'(k)) begin
             status <= ST_DESC_ERROR;
             state  <= JOB_END;
+          end else if (!harq_en) begin
+            state <= MUL_K0;
+          end else if (harq_format == HARQ_FMT_8BIT) begin
+            state <= MUL_STRIDE;
           end else begin
-            state <= harq_en ? MUL_STRIDE : MUL_K0;
+            state <= DIV_COLUMNS;
           end
         end
+
+        DIV_COLUMNS: if (div_finish) state <= MUL_COLUMNS;
+
+        MUL_COLUMNS: if (mul_done) state <= ROUND_BYTES;
+
+        ROUND_BYTES: state <= MUL_STRIDE;
 
         MUL_STRIDE: if (mul_done) state <= STRIDE_CHECK;
 
@@ -572,6 +610,38 @@ module uln_seg_calc
         harq_block_bytes <= 32'({(N_W - 5)'(ncb[N_W-1:6]) + (N_W - 5)'(ncb[5:0] != '0), 6'd0});
       end
 
+      // the format is taken once per job, in the step that starts the stride check
+      NCB_CHECK: begin
+        job_format <= harq_en ? harq_format : HARQ_FMT_8BIT;
+        zc_bytes   <= column_bytes(harq_format, zc);
+      end
+
+      // the last column holds the remainder, or a whole Zc when Zc divides Ncb
+      DIV_COLUMNS: begin
+        if (div_finish) begin
+          if (div_remainder != '0) begin
+            full_columns <= MUL_B_W'(div_quotient);
+            last_lanes   <= ZC_W'(div_remainder);
+          end else begin
+            full_columns <= MUL_B_W'(div_quotient) - MUL_B_W'(1);
+            last_lanes   <= zc;
+          end
+        end
+      end
+
+      MUL_COLUMNS: begin
+        last_bytes <= column_bytes(job_format, last_lanes);
+        if (mul_done) begin
+          harq_data_bytes <= N_W'(mul_acc) + N_W'(last_bytes);
+        end
+      end
+
+      ROUND_BYTES: begin
+        logic [N_W-6:0] words;
+        words = (N_W - 5)'(harq_data_bytes[N_W-1:6]) + (N_W - 5)'(harq_data_bytes[5:0] != '0);
+        harq_block_bytes <= 32'({words, 6'd0});
+      end
+
       MUL_STRIDE: if (mul_done) harq_bytes <= mul_acc;
 
       MUL_K0: if (mul_done) k0_product <= mul_acc;
@@ -627,6 +697,8 @@ module uln_seg_calc
     params.early_term_en = early_term_en;
     params.retry_en = retry_en;
     params.blocks = blocks;
+    params.harq_format = job_format;
+    params.harq_block_bytes = harq_en ? N_W'(harq_block_bytes) : '0;
   end
 
   uln_seg_emit u_emit (

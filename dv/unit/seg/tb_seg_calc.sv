@@ -193,6 +193,7 @@ module tb_seg_calc;
         .offset_bg2(5'd3),
         .retry_offset_bg2(5'd4),
         .harq_stride(harq_stride),
+        .harq_format(HARQ_FMT_W'(0)),
         .kill(kill),
         .blk(blk)
     );

@@ -161,6 +161,7 @@ module tb_seg_chain;
       .offset_bg2(5'd2),
       .retry_offset_bg2(5'd1),
       .harq_stride(32'h0010_0000),
+      .harq_format(HARQ_FMT_W'(0)),
       .kill(kill),
       .blk(blk)
   );
