@@ -135,7 +135,7 @@
 #define ULN_PENDING_SEQ_MASK        0xFFFFu
 #define ULN_PENDING_VALID           (1u << 15)
 
-/* HARQ_FORMAT, soft-buffer format; a write of 3 is ignored */
+/* HARQ_FORMAT, stored soft-buffer format (a write of 3 is ignored) */
 #define ULN_HARQ_FORMAT_MASK        0x3u
 #define ULN_HARQ_FORMAT_8BIT        0u
 #define ULN_HARQ_FORMAT_6BIT        1u
