@@ -59,6 +59,8 @@ module uln_harq_combine
     cmd_block.ncb = fill_in.cmd_params.ncb;
     cmd_block.k_prime = fill_in.cmd_params.k_prime;
     cmd_block.k = fill_in.cmd_params.k;
+    cmd_block.format = fill_in.cmd_params.harq_format;
+    cmd_block.block_bytes = fill_in.cmd_params.harq_block_bytes;
   end
 
   always_ff @(posedge clk) begin
@@ -123,6 +125,7 @@ module uln_harq_combine
     region_read.slot = region_out.info.slot;
     region_read.zc = region_out.info.zc;
     region_read.ncb = region_out.info.ncb;
+    region_read.format = region_out.info.format;
     region_read.region = region_out.region;
   end
 

@@ -73,6 +73,8 @@ package uln_harq_pkg;
     logic [N_W-1:0] ncb;
     logic [K_W-1:0] k_prime;
     logic [K_W-1:0] k;
+    logic [HARQ_FMT_W-1:0] format;
+    logic [N_W-1:0] block_bytes;
   } harq_block_t;
 
   typedef struct packed {
@@ -84,6 +86,7 @@ package uln_harq_pkg;
     logic [SLOT_W-1:0] slot;
     logic [ZC_W-1:0] zc;
     logic [N_W-1:0] ncb;
+    logic [HARQ_FMT_W-1:0] format;
     logic [AXI_ADDR_W-1:0] region;
   } harq_read_t;
 

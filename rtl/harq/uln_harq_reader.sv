@@ -27,18 +27,25 @@ module uln_harq_reader
   logic active;
   logic presented;
   logic [ZC_W-1:0] zc;
-  logic [N_W-1:0] remaining;
+  logic [HARQ_FMT_W-1:0] format;
+  logic [LANE_COUNT_W-1:0] column_bytes;
+  logic [LANE_COUNT_W-1:0] length;
   logic last_column;
   logic finish;
+  logic request_take;
+
+  // positions after the column being requested, so the next length is formed one step ahead
+  logic signed [N_W:0] after;
+  logic after_last;
+  logic in_last;
 
   assign in_ready = !active && !count_valid;
-  assign last_column = (remaining <= N_W'(zc));
-  assign req_len = last_column ? DMA_LEN_W'(remaining) : DMA_LEN_W'(zc);
+  assign req_len = DMA_LEN_W'(length);
+  assign request_take = req_valid && req_ready;
 
   // a request once shown stays until taken, a killed slot gets no new one
   assign req_valid = active && (presented || !kill[req_slot]);
-  assign finish = active && ((req_valid && req_ready && last_column) ||
-                             (!presented && kill[req_slot]));
+  assign finish = active && ((request_take && last_column) || (!presented && kill[req_slot]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,16 +67,30 @@ module uln_harq_reader
     end
   end
 
+  // column lengths in bytes of the block's format
+  assign in_last = (in_read.ncb <= N_W'(in_read.zc));
+  assign after_last = (after <= (N_W + 1)'(zc));
+
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
       req_addr <= in_read.region;
       req_slot <= in_read.slot;
       zc <= in_read.zc;
-      remaining <= in_read.ncb;
+      format <= in_read.format;
+      column_bytes <= harq_column_bytes(in_read.format, LANE_COUNT_W'(in_read.zc));
+      length <= in_last ? harq_column_bytes(
+          in_read.format, LANE_COUNT_W'(in_read.ncb)
+      ) : harq_column_bytes(
+          in_read.format, LANE_COUNT_W'(in_read.zc)
+      );
+      last_column <= in_last;
+      after <= (N_W + 1)'(in_read.ncb) - (N_W + 1)'(in_read.zc);
       count <= '0;
-    end else if (req_valid && req_ready) begin
-      req_addr <= req_addr + AXI_ADDR_W'(zc);
-      remaining <= remaining - N_W'(zc);
+    end else if (request_take) begin
+      req_addr <= req_addr + AXI_ADDR_W'(column_bytes);
+      length <= after_last ? harq_column_bytes(format, LANE_COUNT_W'(after)) : column_bytes;
+      last_column <= after_last;
+      after <= after - (N_W + 1)'(zc);
       count <= count + 1'b1;
     end
   end

@@ -34,13 +34,9 @@ module uln_harq_region
   logic [AXI_ADDR_W-1:0] pid_sum;
   logic [SIZE_W-1:0] size_sum;
   logic base_added;
-  logic [N_W-1:0] block_size;
 
-  // block region size, Ncb rounded up to whole beats
-  assign block_size = (in_block.ncb + N_W'(AXI_BYTES - 1)) & ~N_W'(AXI_BYTES - 1);
-
-  assign in_ready   = (state == REGION_IDLE);
-  assign out_valid  = (state == REGION_OUT);
+  assign in_ready  = (state == REGION_IDLE);
+  assign out_valid = (state == REGION_OUT);
 
   // p * HARQ_STRIDE and r * S by shift and add, one bit of each per cycle
   always_ff @(posedge clk) begin
@@ -84,7 +80,7 @@ module uln_harq_region
         pid_bits <= in_block.pid;
         block_bits <= in_block.block;
         stride_step <= AXI_ADDR_W'(harq_stride);
-        size_step <= SIZE_W'(block_size);
+        size_step <= SIZE_W'(in_block.block_bytes);
         pid_sum <= '0;
         size_sum <= '0;
       end
