@@ -13,9 +13,9 @@ aigsmt none
 abc pdr -l
 
 [script]
-lanes4: read_slang -G LANES=4 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
-lanes1: read_slang -G LANES=1 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
-lanes66: read_slang -G LANES=66 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes4: read_slang -D FORMAL -G LANES=4 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes1: read_slang -D FORMAL -G LANES=1 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes66: read_slang -D FORMAL -G LANES=66 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
 prep -top uln_formal_harq_pass
 
 [files]
@@ -23,6 +23,8 @@ rtl/uln_pkg.sv
 rtl/if/uln_chan_fill_if.sv
 rtl/if/uln_dma_wr_if.sv
 rtl/harq/uln_harq_pkg.sv
+rtl/harq/uln_harq_expand.sv
+rtl/harq/uln_harq_compress.sv
 rtl/harq/uln_harq_pass.sv
 formal/uln_formal_reset.sv
 formal/uln_formal_harq_pass.sv

@@ -25,6 +25,12 @@ module uln_formal_harq_pass
 );
 
   localparam int SOFT_LIMIT = (1 << (SOFT_W - 1)) - 1;
+  localparam int unsigned GROUPS = (LANES + AXI_BYTES - 1) / AXI_BYTES;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  if (LANES * 6 > AXI_DATA_W) begin : g_size
+    $error("the 6-bit lanes of a column must fit one beat");
+  end
   localparam logic [SOFT_W-1:0] SOFT_WRAP = {1'b1, {(SOFT_W - 1) {1'b0}}};
 
   logic block_take;
@@ -80,31 +86,78 @@ module uln_formal_harq_pass
       .rst_n(rst_n)
   );
 
-  // combine is sat(h + x, 127)
+`ifdef FORMAL
+  // formats 0 to 2 only, since a write of 3 to the register is ignored
+  always_comb begin
+    if (block_valid) begin
+      assume (block.info.format != 2'd3);
+    end
+  end
+
+  // combine is sat(h + x, 127), with h the expanded stored value
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       int exact;
       int limited;
       exact   = int'($signed(dut.combine_h[lane])) + int'($signed(dut.combine_x[lane]));
       limited = (exact > SOFT_LIMIT) ? SOFT_LIMIT : (exact < -SOFT_LIMIT) ? -SOFT_LIMIT : exact;
-      if (rst_n && dut.s1_valid && dut.s1_lane_valid[lane] && !dut.s1_filler[lane]) begin
+      if (rst_n && dut.s2_valid && dut.s2_lane_valid[lane] && !dut.s2_filler[lane]) begin
         assert (int'($signed(dut.combine_sum[lane])) == limited);
       end
     end
   end
 
-  // bank copy and write-back never carry the wrap code
+  // the bank copy never carries -128
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (rst_n && bank.wr_en) begin
         assert (bank.wr_data[lane] != SOFT_WRAP);
       end
     end
-    for (int lane = 0; lane < AXI_BYTES; lane++) begin
-      if (rst_n && harq_wr.dat_valid && (BEAT_COUNT_W'(lane) < harq_wr.dat_count)) begin
-        assert (harq_wr.dat_data[SOFT_W*lane+:SOFT_W] != SOFT_WRAP);
+  end
+
+  // Every write-back lane of a column is a code other than -2^(W-1) in the entry's format, and
+  // the bits past its last lane are zero. No 6-bit lane crosses a beat at these lane counts, so
+  // each lane is judged in the beat that holds it.
+  logic [GROUP_W-1:0] wr_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_beat <= '0;
+    end else if (harq_wr.dat_valid && harq_wr.dat_ready) begin
+      wr_beat <= harq_wr.dat_last ? '0 : wr_beat + 1'b1;
+    end
+  end
+
+  always_comb begin
+    int width;
+    int beat_start;
+    int lanes;
+    logic [SOFT_W-1:0] wrap;
+    logic [SOFT_W-1:0] mask;
+    logic [SOFT_W-1:0] code;
+    width = harq_code_w(dut.entry_format[dut.data_ptr]);
+    lanes = int'(dut.entry_lanes[dut.data_ptr]);
+    beat_start = int'(wr_beat) * AXI_DATA_W;
+    wrap = SOFT_W'(1) << (width - 1);
+    mask = SOFT_W'((1 << width) - 1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if ((width * lane >= beat_start) && (width * lane < beat_start + AXI_DATA_W)) begin
+        code = SOFT_W'(harq_wr.dat_data >> (width * lane - beat_start)) & mask;
+      end else begin
+        code = '0;
+      end
+      if (rst_n && harq_wr.dat_valid && (lane < lanes)) begin
+        assert (code != wrap);
+      end
+    end
+    for (int bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
+      if (rst_n && harq_wr.dat_valid && (beat_start + bit_index >= width * lanes) &&
+          (bit_index < 8 * int'(harq_wr.dat_count))) begin
+        assert (!harq_wr.dat_data[bit_index]);
       end
     end
   end
+`endif
 
 endmodule

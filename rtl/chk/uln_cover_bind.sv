@@ -122,14 +122,21 @@ bind uln_harq_pass uln_harq_cover #(
     .block_harq(block.info.harq),
     .block_first(block.info.first),
     .block_index(block.info.block),
-    .combine_valid(s1_valid),
+    .block_format(block.info.format),
+    .format(ctx_format),
+    .expand_valid(s1_valid && !s1_first),
+    .expand_lane_valid(s1_lane_valid),
+    .stored_code(stored_code),
+    .combine_valid(s2_valid),
     .combining(combining),
-    .lane_valid(s1_lane_valid),
-    .lane_filler(s1_filler),
+    .lane_valid(s2_lane_valid),
+    .lane_filler(s2_filler),
     .held(combine_h),
     .incoming(combine_x),
     .kill_pass((state != PASS_IDLE) && kill[ctx_slot]),
-    .kill_writeback((entry_valid[0] && kill[entry_slot[0]]) || (entry_valid[1] && kill[entry_slot[1]]))
+    .kill_writeback((entry_valid[0] && kill[entry_slot[0]]) || (entry_valid[1] && kill[entry_slot[1]])
+        || (entry_valid[2] && kill[entry_slot[2]]) || (entry_valid[3] && kill[entry_slot[3]])
+        || (entry_valid[4] && kill[entry_slot[4]]))
 );
 
 bind uln_top uln_rr_cover u_rr_cover (

@@ -52,6 +52,8 @@ module uln_harq_chk
     input logic [AXI_DATA_W-1:0] wr_dat_data,
     input logic [BEAT_COUNT_W-1:0] wr_dat_count,
     input logic wr_dat_last,
+    input logic [HARQ_FMT_W-1:0] wr_format,
+    input logic [LANE_COUNT_W-1:0] wr_lanes,
 
     // combine stage
     input logic combine_valid,
@@ -65,6 +67,7 @@ module uln_harq_chk
 );
 
   localparam logic [SOFT_W-1:0] SOFT_WRAP = {1'b1, {(SOFT_W - 1) {1'b0}}};
+  localparam int unsigned GROUPS = (LANES + AXI_BYTES - 1) / AXI_BYTES;
 
   // nothing is accepted or issued in reset
   a_reset_quiet :
@@ -193,7 +196,6 @@ module uln_harq_chk
 
   // soft values stay symmetric and saturate without wrapping
   logic bank_wrap;
-  logic harq_wrap;
   logic sum_wrong;
 
   always_comb begin
@@ -201,10 +203,56 @@ module uln_harq_chk
     for (int lane = 0; lane < LANES; lane++) begin
       bank_wrap = bank_wrap || (bank_wr_data[lane] == SOFT_WRAP);
     end
+  end
+
+  // Write-back columns, judged per lane in the entry's format. A 6-bit lane can start in one beat
+  // and end in the next, so each lane is taken when its last bit arrives, from this beat and the
+  // one before.
+  logic [$clog2(GROUPS+1)-1:0] wr_beat;
+  logic [AXI_DATA_W-1:0] wr_previous;
+  logic [2*AXI_DATA_W+SOFT_W-1:0] wr_window;
+  logic harq_wrap;
+  logic harq_unused_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_beat <= '0;
+    end else if (wr_dat_valid && wr_dat_ready) begin
+      wr_beat <= wr_dat_last ? '0 : wr_beat + 1'b1;
+      wr_previous <= wr_dat_data;
+    end
+  end
+
+  assign wr_window = {{SOFT_W{1'b0}}, wr_dat_data, wr_previous};
+
+  always_comb begin
+    int width;
+    int beat_start;
+    int bytes_end;
+    logic [SOFT_W-1:0] wrap;
+    logic [SOFT_W-1:0] mask;
+    width = harq_code_w(wr_format);
+    beat_start = int'(wr_beat) * AXI_DATA_W;
+    wrap = SOFT_W'(1) << (width - 1);
+    mask = SOFT_W'((1 << width) - 1);
     harq_wrap = 1'b0;
-    for (int lane = 0; lane < AXI_BYTES; lane++) begin
-      harq_wrap = harq_wrap || ((BEAT_COUNT_W'(lane) < wr_dat_count) &&
-                                (wr_dat_data[SOFT_W*lane+:SOFT_W] == SOFT_WRAP));
+    for (int lane = 0; lane < LANES; lane++) begin
+      int first;
+      int last;
+      first = width * lane;
+      last  = first + width - 1;
+      if ((lane < int'(wr_lanes)) && (last >= beat_start) && (last < beat_start + AXI_DATA_W) &&
+          ((wr_window[first-beat_start+AXI_DATA_W+:SOFT_W] & mask) == wrap)) begin
+        harq_wrap = 1'b1;
+      end
+    end
+    bytes_end = beat_start + 8 * int'(wr_dat_count);
+    harq_unused_set = 1'b0;
+    for (int bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
+      if ((beat_start + bit_index >= width * int'(wr_lanes)) &&
+          (beat_start + bit_index < bytes_end) && wr_dat_data[bit_index]) begin
+        harq_unused_set = 1'b1;
+      end
     end
   end
 
@@ -229,6 +277,9 @@ module uln_harq_chk
 
   a_harq_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_dat_valid |-> !harq_wrap);
+
+  a_harq_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_dat_valid |-> !harq_unused_set);
 
   a_saturating_sum :
   assert property (@(posedge clk) disable iff (!rst_n) combine_valid |-> !sum_wrong);
