@@ -616,9 +616,9 @@ class uln_tb_env;
             job.vec.defaults[name]
         );
     end
-    if (harq_en && job.harq_job() && !job.no_data) begin
+    if (harq_en && job.harq_job()) begin
       set_harq_format(job.harq_format());
-      if (job.vec.harq_preload.size() != 0) begin
+      if (job.vec.harq_preload.size() != 0 && !job.no_data) begin
         wait_process_free(int'(job.value("harq_pid")));
         preload_harq(int'(job.value("harq_pid")), job.vec.harq_preload);
       end
