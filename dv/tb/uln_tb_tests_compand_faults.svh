@@ -10,16 +10,16 @@
   endtask
 
   // process numbers of the cases in the generated files
-  localparam string COMPAND_SMALL = "compand_faults.vec";
-  localparam string COMPAND_LARGE = "compand_faults_large.vec";
-  localparam int COMPAND_PAIR_PID = 80;
-  localparam int COMPAND_OTHER_PID = 90;
-  localparam int COMPAND_BEATS_PID = 100;
-  localparam int COMPAND_BEATS_SMALL_ZC_PID = 110;
-  localparam int COMPAND_RANDOM_PID_LO = 300;
-  localparam int COMPAND_RANDOM_PID_HI = 309;
+  localparam string COMPAND_FAULT_SMALL = "compand_faults.vec";
+  localparam string COMPAND_FAULT_LARGE = "compand_faults_large.vec";
+  localparam int COMPAND_FAULT_PAIR_PID = 80;
+  localparam int COMPAND_FAULT_OTHER_PID = 90;
+  localparam int COMPAND_FAULT_BEATS_PID = 100;
+  localparam int COMPAND_FAULT_BEATS_SMALL_ZC_PID = 110;
+  localparam int COMPAND_FAULT_RANDOM_PID_LO = 300;
+  localparam int COMPAND_FAULT_RANDOM_PID_HI = 309;
 
-  task automatic compand_start(uln_tb_vec defaults, bit [7:0] queues = 8'hFF);
+  task automatic compand_fault_start(uln_tb_vec defaults, bit [7:0] queues = 8'hFF);
     bit [31:0] value;
     harq_start(defaults, queues);
     env.read_reg("ULN_REG_CAPABILITY", value);
@@ -29,7 +29,7 @@
   endtask
 
   // HARQ_FORMAT is written under QUIESCE with every slot empty and no job outstanding
-  task automatic compand_format(int format);
+  task automatic compand_fault_format(int format);
     bit [31:0] value;
     bit [31:0] quiet = hdr("ULN_STATUS_QUIESCED") | hdr("ULN_STATUS_IDLE");
     env.check(env.pending.size() == 0, $sformatf(
@@ -44,40 +44,40 @@
   endtask
 
   // the first transmission and the rv 2 combination of the directed pair, in one format
-  function void compand_pair(int format, ref uln_tb_vec pair[$]);
-    harq_vectors(COMPAND_SMALL, COMPAND_PAIR_PID + format, pair);
+  function void compand_fault_pair(int format, ref uln_tb_vec pair[$]);
+    harq_vectors(COMPAND_FAULT_SMALL, COMPAND_FAULT_PAIR_PID + format, pair);
     if (pair.size() != 2 || pair[0].get("harq_first") == 0 || pair[1].get("harq_first") != 0 ||
         pair[0].get("harq_format") != format || pair[1].get("harq_format") != format)
       $fatal(1, "FAIL: %s process %0d is not a first and a combining job in format %0d",
-             COMPAND_SMALL, COMPAND_PAIR_PID + format, format);
+             COMPAND_FAULT_SMALL, COMPAND_FAULT_PAIR_PID + format, format);
   endfunction
 
-  function int compand_width(int format);
+  function int compand_fault_width(int format);
     return format == 1 ? 6 : format == 2 ? 4 : 8;
   endfunction
 
-  function int compand_column_bytes(int format, int positions);
-    return (compand_width(format) * positions + 7) / 8;
+  function int compand_fault_column_bytes(int format, int positions);
+    return (compand_fault_width(format) * positions + 7) / 8;
   endfunction
 
   // bytes of one block (D), and the beats its columns can take at most and must take at least
-  function void compand_bounds(uln_tb_vec vec, int format, output int bytes, output int least,
+  function void compand_fault_bounds(uln_tb_vec vec, int format, output int bytes, output int least,
                                output int most);
     int zc = vec.zc;
     int ncb = vec.n_cb();
     int columns = (ncb + zc - 1) / zc;
-    int full = compand_column_bytes(format, zc);
+    int full = compand_fault_column_bytes(format, zc);
     most = 0;
     for (int j = 0; j < columns; j++) begin
       int positions = j < columns - 1 ? zc : ncb - (columns - 1) * zc;
       int offset = (j * full) % 64;
-      most += (offset + compand_column_bytes(format, positions) + 63) / 64;
+      most += (offset + compand_fault_column_bytes(format, positions) + 63) / 64;
     end
-    bytes = (columns - 1) * full + compand_column_bytes(format, ncb - (columns - 1) * zc);
+    bytes = (columns - 1) * full + compand_fault_column_bytes(format, ncb - (columns - 1) * zc);
     least = (bytes + 63) / 64;
   endfunction
 
-  task automatic compand_wait_write(uln_tb_job job);
+  task automatic compand_fault_wait_write(uln_tb_job job);
     longint unsigned start = env.cycle();
     while (harq_first_burst(job, 1, job.post_cycle) == 0 && !job.done &&
            env.cycle() - start < 200_000)
@@ -87,7 +87,7 @@
   endtask
 
   // a job killed while its write-back is held open by slow W and B, with a combining job behind
-  task automatic compand_abort_write_back(uln_tb_job victim, uln_tb_vec combining, int pid,
+  task automatic compand_fault_abort_write_back(uln_tb_job victim, uln_tb_vec combining, int pid,
                                           string what);
     uln_tb_job waiting;
     int outcome;
@@ -99,7 +99,7 @@
     harq_expect_invalid(waiting);
     env.post(victim);
     env.post(waiting);
-    compand_wait_write(victim);
+    compand_fault_wait_write(victim);
     $display("[%0d] %s: abort with %0d HARQ writes open", env.cycle(), what,
              env.harq_mem.open_writes());
     env.check(env.harq_mem.open_writes() != 0, $sformatf(
@@ -113,7 +113,7 @@
   endtask
 
   // the process is refused until a first transmission completes, then combines as the model says
-  task automatic compand_after_kill(uln_tb_vec pair[$], int pid, int ring, string what);
+  task automatic compand_fault_after_kill(uln_tb_vec pair[$], int pid, int ring, string what);
     uln_tb_job job;
     job = harq_job(pair[1], ring, pid, {what, ", combining on the invalid process"});
     harq_expect_invalid(job);
@@ -131,25 +131,25 @@
   task automatic test_compand_abort();
     int formats[] = '{1, 2};
     uln_tb_vec pair[$];
-    compand_pair(1, pair);
+    compand_fault_pair(1, pair);
     env.data_mem.set_stress(90, 8);
-    compand_start(pair[0]);
+    compand_fault_start(pair[0]);
     foreach (formats[i]) begin
       int format = formats[i];
       int pid = 20 + 2 * format;
       string what;
-      compand_pair(format, pair);
-      compand_format(format);
+      compand_fault_pair(format, pair);
+      compand_fault_format(format);
 
       what = $sformatf("format %0d, first transmission aborted during write-back", format);
-      compand_abort_write_back(harq_job(pair[0], 0, pid, what), pair[1], pid, what);
-      compand_after_kill(pair, pid, 1, what);
+      compand_fault_abort_write_back(harq_job(pair[0], 0, pid, what), pair[1], pid, what);
+      compand_fault_after_kill(pair, pid, 1, what);
 
       what = $sformatf("format %0d, combining job aborted during write-back", format);
       env.post(harq_job(pair[0], 2, pid + 1, {what, ", first transmission ahead"}));
       env.drain(200_000, what);
-      compand_abort_write_back(harq_job(pair[1], 2, pid + 1, what), pair[1], pid + 1, what);
-      compand_after_kill(pair, pid + 1, 3, what);
+      compand_fault_abort_write_back(harq_job(pair[1], 2, pid + 1, what), pair[1], pid + 1, what);
+      compand_fault_after_kill(pair, pid + 1, 3, what);
       harq_table('{}, $sformatf("format %0d, at the end", format));
     end
   endtask
@@ -163,17 +163,17 @@
     uln_tb_job victim;
     uln_tb_err_rule rule;
     longint unsigned lo;
-    compand_pair(1, pair);
+    compand_fault_pair(1, pair);
     env.data_mem.set_stress(80, 16);
     env.harq_mem.set_stress(70, 24);
-    compand_start(pair[0]);
+    compand_fault_start(pair[0]);
     foreach (formats[i]) begin
       int format = formats[i];
       int pid = 50 + 2 * format;
       string what = $sformatf("format %0d read error", format);
-      compand_pair(format, pair);
-      harq_vectors(COMPAND_SMALL, COMPAND_OTHER_PID + format, others);
-      compand_format(format);
+      compand_fault_pair(format, pair);
+      harq_vectors(COMPAND_FAULT_SMALL, COMPAND_FAULT_OTHER_PID + format, others);
+      compand_fault_format(format);
 
       env.post(harq_job(pair[0], 3, pid, {what, ", first transmission ahead"}));
       env.drain(200_000, what);
@@ -201,7 +201,7 @@
   endtask
 
   // one epoch: every process runs its transmissions in file order, and processes run side by side
-  task automatic compand_epoch(int epoch, int format, uln_tb_vec jobs[$]);
+  task automatic compand_fault_epoch(int epoch, int format, uln_tb_vec jobs[$]);
     uln_tb_vec queues[int][$];
     uln_tb_job current[int];
     int keys[$];
@@ -220,7 +220,7 @@
     end
     foreach (queues[key]) keys.push_back(key);
 
-    compand_format(format);
+    compand_fault_format(format);
     env.data_mem.set_stress(55 + $urandom % 36, 8 + $urandom % 57);
     env.harq_mem.set_stress(55 + $urandom % 36, 8 + $urandom % 57);
     $display("[%0d] %s: %0d jobs on %0d streams, data ready %0d%% latency %0d, harq ready %0d%% latency %0d",
@@ -261,15 +261,15 @@
     int counts[3];
     int epochs = 0;
     int jobs = 0;
-    cases(COMPAND_SMALL, list);
+    cases(COMPAND_FAULT_SMALL, list);
     env.data_mem.set_stress(80, 16);
-    compand_start(list[0]);
+    compand_fault_start(list[0]);
     foreach (list[i]) begin
       int pid = int'(list[i].get("harq_pid"));
       int format = int'(list[i].get("harq_format"));
-      if (pid < COMPAND_RANDOM_PID_LO || pid > COMPAND_RANDOM_PID_HI) continue;
+      if (pid < COMPAND_FAULT_RANDOM_PID_LO || pid > COMPAND_FAULT_RANDOM_PID_HI) continue;
       if (epoch.size() != 0 && format != formats[$]) begin
-        compand_epoch(epochs++, formats[$], epoch);
+        compand_fault_epoch(epochs++, formats[$], epoch);
         epoch.delete();
       end
       if (epoch.size() == 0) formats.push_back(format);
@@ -277,7 +277,7 @@
       if (list[i].get("harq") != 0) counts[format]++;
       jobs++;
     end
-    if (epoch.size() != 0) compand_epoch(epochs++, formats[$], epoch);
+    if (epoch.size() != 0) compand_fault_epoch(epochs++, formats[$], epoch);
     begin
       string order = "";
       foreach (formats[i]) order = {order, i == 0 ? "" : " ", $sformatf("%0d", formats[i])};
@@ -285,11 +285,11 @@
                jobs, epochs, order, counts[0], counts[1], counts[2]);
     end
     env.check(epochs >= 4 && counts[0] != 0 && counts[1] != 0 && counts[2] != 0, $sformatf(
-              "%s holds %0d epochs and HARQ jobs per format %p", COMPAND_SMALL, epochs, counts));
+              "%s holds %0d epochs and HARQ jobs per format %p", COMPAND_FAULT_SMALL, epochs, counts));
   endtask
 
   // beats of one job alone on quiet ports, all inside its one block
-  task automatic compand_beats_case(uln_tb_vec vec, int format, output int reads,
+  task automatic compand_fault_beats_case(uln_tb_vec vec, int format, output int reads,
                                     output int writes);
     int bytes;
     int least;
@@ -306,8 +306,8 @@
     longint unsigned hi;
 
     if (vec.c != 1 || vec.get("harq_format") != format)
-      $fatal(1, "FAIL: %s process %0d is not one block in format %0d", COMPAND_LARGE, pid, format);
-    compand_bounds(vec, format, bytes, least, most);
+      $fatal(1, "FAIL: %s process %0d is not one block in format %0d", COMPAND_FAULT_LARGE, pid, format);
+    compand_fault_bounds(vec, format, bytes, least, most);
     env.check(bytes == vec.block_bytes(format), $sformatf(
               "%s: D %0d here, %0d in the environment", what, bytes, vec.block_bytes(format)));
     job = harq_job(vec, 0, pid, what);
@@ -347,19 +347,19 @@
     int first_reads;
     int small_reads;
     int small_writes;
-    harq_vectors(COMPAND_LARGE, COMPAND_BEATS_PID, pair);
-    compand_start(pair[0], 8'h01);
+    harq_vectors(COMPAND_FAULT_LARGE, COMPAND_FAULT_BEATS_PID, pair);
+    compand_fault_start(pair[0], 8'h01);
     env.data_mem.set_quiet();
     env.harq_mem.set_quiet();
 
     for (int format = 0; format < 3; format++) begin
-      harq_vectors(COMPAND_LARGE, COMPAND_BEATS_PID + format, pair);
+      harq_vectors(COMPAND_FAULT_LARGE, COMPAND_FAULT_BEATS_PID + format, pair);
       env.check(pair.size() == 2 && pair[0].zc == 384, $sformatf(
-                "%s process %0d is not a pair at Zc 384", COMPAND_LARGE,
-                COMPAND_BEATS_PID + format));
-      compand_format(format);
-      compand_beats_case(pair[0], format, first_reads, first_writes[format]);
-      compand_beats_case(pair[1], format, reads[format], writes[format]);
+                "%s process %0d is not a pair at Zc 384", COMPAND_FAULT_LARGE,
+                COMPAND_FAULT_BEATS_PID + format));
+      compand_fault_format(format);
+      compand_fault_beats_case(pair[0], format, first_reads, first_writes[format]);
+      compand_fault_beats_case(pair[1], format, reads[format], writes[format]);
     end
     for (int format = 1; format < 3; format++) begin
       env.check(reads[format] < reads[0] && writes[format] < writes[0] &&
@@ -370,13 +370,13 @@
 
     for (int i = 0; i < 3; i++) begin
       int format;
-      harq_vectors(COMPAND_LARGE, COMPAND_BEATS_SMALL_ZC_PID + i, pair);
+      harq_vectors(COMPAND_FAULT_LARGE, COMPAND_FAULT_BEATS_SMALL_ZC_PID + i, pair);
       format = int'(pair[0].get("harq_format"));
       env.check(pair.size() == 2 && pair[0].zc == 64, $sformatf(
-                "%s process %0d is not a pair at Zc 64", COMPAND_LARGE,
-                COMPAND_BEATS_SMALL_ZC_PID + i));
-      compand_format(format);
-      compand_beats_case(pair[0], format, first_reads, small_writes);
-      compand_beats_case(pair[1], format, small_reads, small_writes);
+                "%s process %0d is not a pair at Zc 64", COMPAND_FAULT_LARGE,
+                COMPAND_FAULT_BEATS_SMALL_ZC_PID + i));
+      compand_fault_format(format);
+      compand_fault_beats_case(pair[0], format, first_reads, small_writes);
+      compand_fault_beats_case(pair[1], format, small_reads, small_writes);
     end
   endtask
