@@ -296,8 +296,8 @@
     int most;
     int pid = int'(vec.get("harq_pid"));
     bit first = vec.get("harq_first") != 0;
-    string what = $sformatf("Zc %0d format %0d, Ncb %0d, %s", vec.zc, format, vec.n_cb(),
-                            first ? "first transmission" : "combining");
+    string kind = first ? string'("first transmission") : string'("combining");
+    string what = $sformatf("Zc %0d format %0d, Ncb %0d, %s", vec.zc, format, vec.n_cb(), kind);
     int read_start = int'(env.harq_mem.read_beats);
     int write_start = int'(env.harq_mem.write_beats);
     int burst_start = env.harq_mem.bursts.size();
