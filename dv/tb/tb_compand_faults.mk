@@ -22,6 +22,19 @@ $(addprefix run-tb_,$(TB_COMPAND_FAULT_TESTS)): run-tb_%: $(TB_SMALL) compand-fa
 
 TB_SEED_tb_compand_random := 89
 
+# the traffic of the random tests, aborts, error responses and QUIESCE included, over the same
+# cases, where the environment changes HARQ_FORMAT whenever no HARQ job is pending
+TESTS += tb_compand_random_faults
+COV_SMALL_TESTS += tb_compand_random_faults
+
+.PHONY: run-tb_compand_random_faults
+
+run-tb_compand_random_faults: $(TB_SMALL) compand-fault-cases $(MODEL_CODE_SIZES)
+	$(call tb_run,tb_compand_random_faults,$(TB_SMALL),+test=random +stress=compand_faults.vec \
+		+cycles=8000000)
+
+TB_SEED_tb_compand_random_faults := 97
+
 # HARQ pass beats per block on the 384-lane build
 run-tb_compand_beats: $(TB_LARGE) compand-fault-cases $(MODEL_CODE_SIZES)
 	$(call tb_run,tb_compand_beats,$(TB_LARGE),+test=compand_beats +cycles=10000000)
