@@ -154,10 +154,11 @@
     end
   endtask
 
-  // an error response on a companded read fails that job alone
+  // an error response on the first or the sixth companded read burst fails that job alone
   task automatic test_compand_read_error();
     int formats[] = '{1, 2};
     logic [1:0] responses[] = '{2'b10, 2'b11};
+    int skips[] = '{0, 5};
     uln_tb_vec pair[$];
     uln_tb_vec others[$];
     uln_tb_job victim;
@@ -180,7 +181,7 @@
       victim = harq_job(pair[1], 3, pid, what);
       harq_expect_kill(victim, int'(hdr("ULN_ST_BUS_ERROR")));
       lo   = env.harq_base + longint'(pid) * env.harq_stride;
-      rule = env.harq_mem.add_error(0, -1, lo, lo + env.harq_stride, 0, 1, responses[i]);
+      rule = env.harq_mem.add_error(0, -1, lo, lo + env.harq_stride, skips[i], 1, responses[i]);
       env.post(victim);
       env.post(harq_job(pair[0], 4, pid + 1, {what, ", first transmission beside"}));
       env.post(harq_job(others[0], 5, pid + 2, {what, ", other first transmission beside"}));
