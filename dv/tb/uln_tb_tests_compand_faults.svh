@@ -38,8 +38,8 @@
     env.wait_reg("ULN_REG_STATUS", quiet, quiet, 100_000, "quiesce for a HARQ_FORMAT write");
     env.write_harq_format(32'(format));
     env.read_reg("ULN_REG_HARQ_FORMAT", value);
-    env.check(value == 32'(format), $sformatf("HARQ_FORMAT reads 0x%08h after a write of %0d", value,
-                                              format));
+    env.check(value == 32'(format), $sformatf(
+              "HARQ_FORMAT reads 0x%08h after a write of %0d", value, format));
     env.write_reg("ULN_REG_CONTROL", hdr("ULN_CONTROL_ENABLE"));
   endtask
 
@@ -61,8 +61,8 @@
   endfunction
 
   // bytes of one block (D), and the beats its columns can take at most and must take at least
-  function void compand_fault_bounds(uln_tb_vec vec, int format, output int bytes, output int least,
-                               output int most);
+  function void compand_fault_bounds(uln_tb_vec vec, int format, output int bytes,
+                                     output int least, output int most);
     int zc = vec.zc;
     int ncb = vec.n_cb();
     int columns = (ncb + zc - 1) / zc;
@@ -87,8 +87,8 @@
   endtask
 
   // a job killed while its write-back is held open by slow W and B, with a combining job behind
-  task automatic compand_fault_abort_write_back(uln_tb_job victim, uln_tb_vec combining, int pid,
-                                          string what);
+  task automatic compand_fault_abort_write_back(uln_tb_job victim, uln_tb_vec combining,
+                                                int pid, string what);
     uln_tb_job waiting;
     int outcome;
     env.harq_mem.w_ready_pct = 10;
@@ -281,7 +281,7 @@
     if (epoch.size() != 0) compand_fault_epoch(epochs++, formats[$], epoch);
     begin
       string order = "";
-      foreach (formats[i]) order = {order, i == 0 ? "" : " ", $sformatf("%0d", formats[i])};
+      foreach (formats[i]) order = {order, $sformatf(i == 0 ? "%0d" : " %0d", formats[i])};
       $display("compand random: %0d jobs in %0d epochs of formats %s, HARQ jobs in formats 0, 1 and 2: %0d, %0d and %0d",
                jobs, epochs, order, counts[0], counts[1], counts[2]);
     end
@@ -291,7 +291,7 @@
 
   // beats of one job alone on quiet ports, all inside its one block
   task automatic compand_fault_beats_case(uln_tb_vec vec, int format, output int reads,
-                                    output int writes);
+                                          output int writes);
     int bytes;
     int least;
     int most;
@@ -307,7 +307,8 @@
     longint unsigned hi;
 
     if (vec.c != 1 || vec.get("harq_format") != format)
-      $fatal(1, "FAIL: %s process %0d is not one block in format %0d", COMPAND_FAULT_LARGE, pid, format);
+      $fatal(1, "FAIL: %s process %0d is not one block in format %0d", COMPAND_FAULT_LARGE, pid,
+             format);
     compand_fault_bounds(vec, format, bytes, least, most);
     env.check(bytes == vec.block_bytes(format), $sformatf(
               "%s: D %0d here, %0d in the environment", what, bytes, vec.block_bytes(format)));
