@@ -281,7 +281,10 @@
     if (epoch.size() != 0) compand_fault_epoch(epochs++, formats[$], epoch);
     begin
       string order = "";
-      foreach (formats[i]) order = {order, $sformatf(i == 0 ? "%0d" : " %0d", formats[i])};
+      foreach (formats[i]) begin
+        if (i != 0) order = {order, " "};
+        order = {order, $sformatf("%0d", formats[i])};
+      end
       $display("compand random: %0d jobs in %0d epochs of formats %s, HARQ jobs in formats 0, 1 and 2: %0d, %0d and %0d",
                jobs, epochs, order, counts[0], counts[1], counts[2]);
     end
