@@ -1,6 +1,8 @@
 import argparse
+import contextlib
 import copy
 import dataclasses
+from unittest import mock
 
 import numpy as np
 
@@ -17,6 +19,7 @@ class CaseFile:
     def __init__(self, vs):
         self.vs = vs
         self.store = jobmodel.HarqStore()
+        self.entries = []
         vs.files[VEC] = [vecio.header(vs.command, vs.seed), vecio.defaults_line(vs.regs)]
 
     def decode(self, job, llr, preload=None, image=False):
@@ -32,6 +35,7 @@ class CaseFile:
         if preload is not None:
             self.store.memory[job.harq_pid] = bytearray(preload)
         result = jobmodel.decode_job(job, llr, b"", self.vs.regs, self.store)
+        self.entries.append((job, llr, preload, observed(self.store, job, result)))
         lines = vecio.job_lines(job, llr, b"", result.payload, result.reports, vecio.decode_cpl(result),
                                 harq=jobmodel.harq_stored(self.store, job, result.seg),
                                 harq_image=self.store.image(job.harq_pid) if image else None)
@@ -47,6 +51,11 @@ class CaseFile:
         seg = segment(job)
         raw = self.store.raw(job.harq_pid, r, seg.ncb, seg.zc, job.harq_format)
         return unpack_codes(job.harq_format, raw, seg.ncb, seg.zc)
+
+
+def observed(store, job, result):
+    return (result.payload, tuple(result.reports), tuple(sorted(vecio.decode_cpl(result).items())),
+            jobmodel.harq_stored(store, job, result.seg))
 
 
 @dataclasses.dataclass
@@ -296,11 +305,81 @@ def build_format_change(case):
         case.decode(job, llrs(vs, job, 3.0, 7900 + fmt)[0])
 
 
+# faults of the code, each of which must change what the ports show for at least one job
+
+def unused_as(value):
+    def expand(fmt, codes):
+        w = compand.width(fmt)
+        raw = np.asarray(codes, dtype=np.int64) & ((1 << w) - 1)
+        out = original_expand(fmt, codes)
+        if fmt:
+            out = np.where(raw == 1 << (w - 1), value(fmt), out)
+        return out
+    return expand
+
+
+def extended_top(fmt):
+    # the unused magnitude 2^(W-1) taken through the top segment
+    first_code, first_value, shift = compand.SEGMENTS[fmt][-1]
+    return max(-128, -(first_value + ((compand.top_code(fmt) + 1 - first_code) << shift)))
+
+
+def compress_with(rounding, saturate=True):
+    def compress(fmt, values):
+        if fmt == 0:
+            return original_compress(fmt, values)
+        x = np.asarray(values, dtype=np.int64)
+        magnitude = np.minimum(np.abs(x), 127)
+        table = np.array(compand.SEGMENTS[fmt])
+        index = np.zeros(x.shape, dtype=np.int64)
+        for i, segment in enumerate(compand.SEGMENTS[fmt][1:], start=1):
+            index[magnitude >= segment[1]] = i
+        first_code, first_value, shift = table[index, 0], table[index, 1], table[index, 2]
+        code = first_code + ((magnitude - first_value + rounding(shift)) >> shift)
+        if saturate:
+            code = np.minimum(code, compand.top_code(fmt))
+        code = np.where(x < 0, -code, code)
+        w = compand.width(fmt)
+        return (code + (1 << (w - 1))) % (1 << w) - (1 << (w - 1))
+    return compress
+
+
+original_expand = compand.expand
+original_compress = compand.compress
+
+FAULTS = (
+    ("unused pattern read as 0", "expand", unused_as(lambda fmt: 0)),
+    ("unused pattern read through the top segment", "expand", unused_as(extended_top)),
+    ("compression truncates", "compress", compress_with(lambda shift: 0)),
+    ("compression rounds ties toward zero", "compress",
+     compress_with(lambda shift: np.maximum((1 << shift) // 2 - 1, 0))),
+    ("compression wraps past the top code", "compress", compress_with(lambda shift: (1 << shift) >> 1,
+                                                                      saturate=False)),
+)
+
+
+def check_faults(case):
+    for name, attr, fault in FAULTS:
+        store = jobmodel.HarqStore()
+        differ = 0
+        with contextlib.ExitStack() as stack:
+            stack.enter_context(mock.patch.object(compand, attr, fault))
+            for job, llr, preload, expected in case.entries:
+                if preload is not None:
+                    store.memory[job.harq_pid] = bytearray(preload)
+                result = jobmodel.decode_job(job, llr, b"", case.vs.regs, store)
+                differ += observed(store, job, result) != expected
+        print(f"  {name:48s} {differ:3d} of {len(case.entries)} jobs differ")
+        if differ == 0:
+            raise AssertionError(f"compand.vec: no job shows the fault '{name}'")
+
+
 def build(vs):
     case = CaseFile(vs)
     for builder in (build_combine, build_third, build_midbuffer, build_filler, build_saturated,
                     build_unused, build_format_change):
         builder(case)
+    check_faults(case)
 
 
 def main(argv=None):
