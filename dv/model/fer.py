@@ -16,9 +16,10 @@ CHUNK = 25
 MAX_ITER = 8
 
 
-def make_job(kind, scale, csi=False, harq=False, first=True):
+def make_job(kind, scale, csi=False, harq=False, first=True, harq_format=0):
     return jobmodel.Job(bg2=int(CODE["bg"] == 2), tbs=CODE["tbs"], g=CODE["g"], qm=1, scale=scale,
-                        csi=int(csi), early_term=1, max_iter=MAX_ITER, harq=int(harq), harq_first=int(first))
+                        csi=int(csi), early_term=1, max_iter=MAX_ITER, harq=int(harq), harq_first=int(first),
+                        harq_format=harq_format)
 
 
 def ebn0_to_esn0(ebn0):
@@ -123,41 +124,101 @@ def fer_target(pool, beta, regs, algorithm):
     return 0 if verdict == "PASS" else 1
 
 
+HARQ_FORMATS = {0: "8-bit", 1: "6-bit", 2: "4-bit"}
+# largest gap of each companded format to the 8-bit crossing, in dB
+HARQ_GAP_LIMIT = {1: 0.1, 2: 0.5}
+HARQ_GRID = np.arange(-2.0, 3.01, 0.5)
+HARQ_REFINE = 0.125
+
+
 def harq_chunk(task):
-    ebn0, seed, count, beta, regs = task
+    # every format sees the same payloads and noise, drawn as the 8-bit run always drew them
+    ebn0, seed, count, beta, regs, formats = task
     rng = np.random.default_rng(seed)
     esn0 = ebn0_to_esn0(ebn0)
     demapper = channel.Demapper(beta)
     scale = demapper.scale("awgn")
-    first = make_job("awgn", scale, harq=True, first=True)
-    second = make_job("awgn", scale, harq=True, first=False)
-    one = two = 0
+    failures = np.zeros((len(formats), 2), dtype=np.int64)
     for _ in range(count):
-        store = jobmodel.HarqStore()
-        payload = rng.integers(0, 256, first.tbs // 8, dtype=np.uint8).tobytes()
-        _, _, coded, _ = jobmodel.encode_job(first, payload)
-        for job in (first, second):
-            y, _ = channel.transmit(coded, "awgn", esn0, 1, rng)
-            result = jobmodel.decode_job(job, demapper.soft_bytes(y, "awgn"), b"", regs, store)
-            failed = result.payload != payload
-            if job is first:
-                one += failed
-            else:
-                two += failed
-    return one, two
+        payload = rng.integers(0, 256, CODE["tbs"] // 8, dtype=np.uint8).tobytes()
+        _, _, coded, _ = jobmodel.encode_job(make_job("awgn", scale), payload)
+        received = [demapper.soft_bytes(channel.transmit(coded, "awgn", esn0, 1, rng)[0], "awgn")
+                    for _ in range(2)]
+        for index, fmt in enumerate(formats):
+            store = jobmodel.HarqStore()
+            for number, llr in enumerate(received):
+                job = make_job("awgn", scale, harq=True, first=number == 0, harq_format=fmt)
+                result = jobmodel.decode_job(job, llr, b"", regs, store)
+                failures[index, number] += result.payload != payload
+    return failures
+
+
+def harq_point(pool, ebn0, seed, beta, regs, formats):
+    tasks = [(ebn0, seed + [chunk], CHUNK, beta, regs, formats) for chunk in range(BLOCKS // CHUNK)]
+    rates = np.sum(pool.map(harq_chunk, tasks), axis=0) / BLOCKS
+    for index, fmt in enumerate(formats):
+        one, two = rates[index]
+        print(f"  {HARQ_FORMATS[fmt]}  Eb/N0 {ebn0:5.3f} dB (per transmission)   one transmission FER {one:.3f}   "
+              f"two transmissions FER {two:.3f}   {'ok' if two <= one else 'WORSE'}", flush=True)
+    return {fmt: tuple(rates[index]) for index, fmt in enumerate(formats)}
+
+
+def harq_crossings(rows, formats):
+    crossings = {}
+    for fmt in formats:
+        grid = sorted(rows)
+        crossings[fmt] = crossing(grid, [rows[x][fmt][1] for x in grid])
+    return crossings
 
 
 def harq_gain(pool, beta, regs):
-    worse = 0
-    for index, ebn0 in enumerate(np.arange(-2.0, 3.01, 0.5)):
-        tasks = [(ebn0, [21, index, chunk], CHUNK, beta, regs) for chunk in range(BLOCKS // CHUNK)]
-        one, two = np.sum(pool.map(harq_chunk, tasks), axis=0)
-        ok = two <= one
-        worse += not ok
-        print(f"  Eb/N0 {ebn0:5.2f} dB (per transmission)   one transmission FER {one / BLOCKS:.3f}   "
-              f"two transmissions FER {two / BLOCKS:.3f}   {'ok' if ok else 'WORSE'}", flush=True)
-    print("PASS: two transmissions never worse" if worse == 0 else f"FAIL: worse at {worse} points")
-    return 0 if worse == 0 else 1
+    formats = sorted(HARQ_FORMATS)
+    rows = {}
+    for index, ebn0 in enumerate(HARQ_GRID):
+        rows[float(ebn0)] = harq_point(pool, ebn0, [21, index], beta, regs, formats)
+
+    # the 0.5 dB grid is refined to 0.125 dB between the two points around each crossing, every
+    # format measured at every added point
+    coarse = harq_crossings(rows, formats)
+    extra = set()
+    for fmt, found in coarse.items():
+        if found is None:
+            continue
+        low = max(x for x in HARQ_GRID if x <= found)
+        extra.update(float(low + step * HARQ_REFINE) for step in range(1, int(round(0.5 / HARQ_REFINE))))
+    extra -= set(rows)
+    if extra:
+        print(f"refining: {len(extra)} points at {HARQ_REFINE} dB spacing, "
+              + ", ".join(f"{x:.3f}" for x in sorted(extra)) + " dB", flush=True)
+    for ebn0 in sorted(extra):
+        rows[ebn0] = harq_point(pool, ebn0, [22, int(round(ebn0 * 1000)) + 10000], beta, regs, formats)
+    crossings = harq_crossings(rows, formats)
+
+    failed = 0
+    for fmt in formats:
+        worse = [x for x in sorted(rows) if rows[x][fmt][1] > rows[x][fmt][0]]
+        name = HARQ_FORMATS[fmt]
+        if worse:
+            failed += 1
+            print(f"FAIL: {name}: two transmissions worse than one at " + ", ".join(f"{x:.3f}" for x in worse) + " dB")
+        else:
+            print(f"PASS: {name}: two transmissions never worse than one at {len(rows)} points")
+    for fmt in formats:
+        found = crossings[fmt]
+        text = "not bracketed" if found is None else f"{found:.3f} dB"
+        print(f"{HARQ_FORMATS[fmt]}: two-transmission FER 0.1 at Eb/N0 {text} "
+              f"(coarse grid {'not bracketed' if coarse[fmt] is None else f'{coarse[fmt]:.3f} dB'})")
+    for fmt, limit in HARQ_GAP_LIMIT.items():
+        name = HARQ_FORMATS[fmt]
+        if crossings[fmt] is None or crossings[0] is None:
+            failed += 1
+            print(f"FAIL: {name}: crossing against 8-bit not measured, FER 0.1 not bracketed")
+            continue
+        gap = crossings[fmt] - crossings[0]
+        verdict = "PASS" if abs(gap) <= limit else "FAIL"
+        failed += verdict == "FAIL"
+        print(f"{verdict}: {name} crossing {gap:+.3f} dB from the 8-bit one, limit {limit} dB")
+    return 1 if failed else 0
 
 
 def retry_chunk(task):

@@ -39,16 +39,16 @@ run-model_compand:
 
 fer:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer fer --jobs $(JOBS) | tee $(MODEL_BUILD)/fer.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer fer --jobs $(JOBS) | tee $(MODEL_BUILD)/fer.txt
 
 harq-gain:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer harq-gain --jobs $(JOBS) | tee $(MODEL_BUILD)/harq_gain.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer harq-gain --jobs $(JOBS) | tee $(MODEL_BUILD)/harq_gain.txt
 
 model-tune:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer tune --jobs $(JOBS) | tee $(MODEL_BUILD)/tune.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer tune --jobs $(JOBS) | tee $(MODEL_BUILD)/tune.txt
 
 model-retry:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer retry --jobs $(JOBS) | tee $(MODEL_BUILD)/retry.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer retry --jobs $(JOBS) | tee $(MODEL_BUILD)/retry.txt
