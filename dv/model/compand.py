@@ -23,12 +23,14 @@ def top_code(fmt):
     return (1 << (width(fmt) - 1)) - 1
 
 
-def _segment_of(table, key, column):
-    # last segment whose first code (column 0) or first value (column 1) is at or below key
+def _segment(fmt, key, column):
+    # first code, first value and shift of the last segment whose first code (column 0) or first
+    # value (column 1) is at or below key
+    table = np.array(SEGMENTS[fmt])
     index = np.zeros(key.shape, dtype=np.int64)
-    for i, segment in enumerate(table[1:], start=1):
-        index[key >= segment[column]] = i
-    return index
+    for i in range(1, len(table)):
+        index[key >= table[i, column]] = i
+    return table[index, 0], table[index, 1], table[index, 2]
 
 
 def expand(fmt, codes):
@@ -41,29 +43,24 @@ def expand(fmt, codes):
 
     # the unused pattern -2^(W-1) reads as -V(T)
     magnitude = np.minimum(np.abs(signed), top_code(fmt))
-    table = np.array(SEGMENTS[fmt])
-    index = _segment_of(SEGMENTS[fmt], magnitude, 0)
-    first_code, first_value, shift = table[index, 0], table[index, 1], table[index, 2]
+    first_code, first_value, shift = _segment(fmt, magnitude, 0)
     value = first_value + ((magnitude - first_code) << shift)
     return np.where(signed < 0, -value, value)
 
 
 def compress(fmt, values):
     """Signed W-bit codes of 8-bit values, rounded to nearest with ties away from zero."""
+    top = top_code(fmt)
     x = np.asarray(values, dtype=np.int64)
     if x.size and (x.min() < -128 or x.max() > 127):
         raise ValueError("value outside a signed byte")
     if fmt == FORMAT_8BIT:
         return x.copy()
 
-    width(fmt)
     magnitude = np.minimum(np.abs(x), 127)
-    table = np.array(SEGMENTS[fmt])
-    index = _segment_of(SEGMENTS[fmt], magnitude, 1)
-    first_code, first_value, shift = table[index, 0], table[index, 1], table[index, 2]
+    first_code, first_value, shift = _segment(fmt, magnitude, 1)
     half = (1 << shift) >> 1
-    code = first_code + ((magnitude - first_value + half) >> shift)
-    code = np.minimum(code, top_code(fmt))
+    code = np.minimum(first_code + ((magnitude - first_value + half) >> shift), top)
     return np.where(x < 0, -code, code)
 
 
