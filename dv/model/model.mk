@@ -8,9 +8,10 @@ MODEL_CASES := $(addprefix dv/tests/cases/,encode.vec lanes32.vec lanes32.blk la
 # shifter unit benches read at every run
 MODEL_CODE_SIZES := $(MODEL_BUILD)/code_sizes.txt
 
-.PHONY: vectors model-cases fer harq-gain model-tune model-retry run-model_check
+.PHONY: vectors model-cases fer harq-gain model-tune model-retry run-model_check run-model_compand
 
 TESTS += model_check
+TESTS += model_compand
 
 vectors: $(MODEL_BUILD)/vectors/.done
 
@@ -32,18 +33,22 @@ run-model_check:
 	@mkdir -p $(MODEL_BUILD)
 	$(PYTHON) -m dv.model.check
 
+run-model_compand:
+	@mkdir -p $(MODEL_BUILD)
+	$(PYTHON) -m dv.model.compand_check
+
 fer:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer fer --jobs $(JOBS) | tee $(MODEL_BUILD)/fer.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer fer --jobs $(JOBS) | tee $(MODEL_BUILD)/fer.txt
 
 harq-gain:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer harq-gain --jobs $(JOBS) | tee $(MODEL_BUILD)/harq_gain.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer harq-gain --jobs $(JOBS) | tee $(MODEL_BUILD)/harq_gain.txt
 
 model-tune:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer tune --jobs $(JOBS) | tee $(MODEL_BUILD)/tune.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer tune --jobs $(JOBS) | tee $(MODEL_BUILD)/tune.txt
 
 model-retry:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) -m dv.model.fer retry --jobs $(JOBS) | tee $(MODEL_BUILD)/retry.txt
+	set -o pipefail; $(PYTHON) -m dv.model.fer retry --jobs $(JOBS) | tee $(MODEL_BUILD)/retry.txt
