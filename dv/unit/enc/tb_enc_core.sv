@@ -130,8 +130,11 @@ module tb_enc_core
   endtask
 
   function automatic uln_blk_params_t random_params();
-    logic [159:0] bits = {$urandom, $urandom, $urandom, $urandom, $urandom};
-    return uln_blk_params_t'(bits[$bits(uln_blk_params_t)-1:0]);
+    logic [$bits(uln_blk_params_t)-1:0] bits;
+    for (int i = 0; i < $bits(bits); i += 32) begin
+      bits = (bits << 32) | $bits(bits)'($urandom);
+    end
+    return uln_blk_params_t'(bits);
   endfunction
 
   function automatic bit chance(int pct);

@@ -88,6 +88,7 @@ module tb_encpath #(
         .offset_bg2(5'd3),
         .retry_offset_bg2(5'd2),
         .harq_stride(32'd0),
+        .harq_format(HARQ_FMT_W'(0)),
         .kill(kill),
         .blk(blk)
     );

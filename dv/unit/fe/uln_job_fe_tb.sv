@@ -872,7 +872,7 @@ module uln_job_fe_tb;
 
   task automatic check_reset_values();
     expect_reg(VERSION, 32'h0001_0000, "VERSION");
-    expect_reg(CAPABILITY, 32'(384) | (32'(7) << 12) | (32'(JOB_SLOTS) << 16) | (32'(1) << 20),
+    expect_reg(CAPABILITY, 32'(384) | (32'(15) << 12) | (32'(JOB_SLOTS) << 16) | (32'(1) << 20),
                "CAPABILITY");
     expect_reg(CONTROL, 0, "CONTROL");
     expect_reg(STATUS, 1, "STATUS");
