@@ -4,6 +4,8 @@ lanes1
 lanes66
 
 [options]
+# pdr proves every property for all depths, so no depth is given; the format is a free input
+# of each block, so every task covers formats 0, 1 and 2
 mode prove
 aigsmt none
 

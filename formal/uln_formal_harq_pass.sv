@@ -28,10 +28,11 @@ module uln_formal_harq_pass
   localparam int unsigned GROUPS = (LANES + AXI_BYTES - 1) / AXI_BYTES;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
+  localparam logic [SOFT_W-1:0] SOFT_WRAP = {1'b1, {(SOFT_W - 1) {1'b0}}};
+
   if (LANES * 6 > AXI_DATA_W) begin : g_size
     $error("the 6-bit lanes of a column must fit one beat");
   end
-  localparam logic [SOFT_W-1:0] SOFT_WRAP = {1'b1, {(SOFT_W - 1) {1'b0}}};
 
   logic block_take;
   logic count_take;

@@ -38,6 +38,8 @@ module uln_harq_reader
   logic signed [N_W:0] after;
   logic after_last;
   logic in_last;
+  logic [LANE_COUNT_W-1:0] in_column_bytes;
+  logic [LANE_COUNT_W-1:0] in_tail_bytes;
 
   assign in_ready = !active && !count_valid;
   assign req_len = DMA_LEN_W'(length);
@@ -70,6 +72,8 @@ module uln_harq_reader
   // column lengths in bytes of the block's format
   assign in_last = (in_read.ncb <= N_W'(in_read.zc));
   assign after_last = (after <= (N_W + 1)'(zc));
+  assign in_column_bytes = harq_column_bytes(in_read.format, LANE_COUNT_W'(in_read.zc));
+  assign in_tail_bytes = harq_column_bytes(in_read.format, LANE_COUNT_W'(in_read.ncb));
 
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
@@ -77,12 +81,8 @@ module uln_harq_reader
       req_slot <= in_read.slot;
       zc <= in_read.zc;
       format <= in_read.format;
-      column_bytes <= harq_column_bytes(in_read.format, LANE_COUNT_W'(in_read.zc));
-      length <= in_last ? harq_column_bytes(
-          in_read.format, LANE_COUNT_W'(in_read.ncb)
-      ) : harq_column_bytes(
-          in_read.format, LANE_COUNT_W'(in_read.zc)
-      );
+      column_bytes <= in_column_bytes;
+      length <= in_last ? in_tail_bytes : in_column_bytes;
       last_column <= in_last;
       after <= (N_W + 1)'(in_read.ncb) - (N_W + 1)'(in_read.zc);
       count <= '0;
