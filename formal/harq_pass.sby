@@ -4,6 +4,8 @@ lanes1
 lanes66
 
 [options]
+# pdr proves every property for all depths, so no depth is given; the format is a free input
+# of each block, so every task covers formats 0, 1 and 2
 mode prove
 aigsmt none
 
@@ -13,9 +15,9 @@ aigsmt none
 abc pdr -l
 
 [script]
-lanes4: read_slang -G LANES=4 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
-lanes1: read_slang -G LANES=1 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
-lanes66: read_slang -G LANES=66 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes4: read_slang -D FORMAL -G LANES=4 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes1: read_slang -D FORMAL -G LANES=1 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes66: read_slang -D FORMAL -G LANES=66 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
 prep -top uln_formal_harq_pass
 
 [files]
@@ -23,6 +25,8 @@ rtl/uln_pkg.sv
 rtl/if/uln_chan_fill_if.sv
 rtl/if/uln_dma_wr_if.sv
 rtl/harq/uln_harq_pkg.sv
+rtl/harq/uln_harq_expand.sv
+rtl/harq/uln_harq_compress.sv
 rtl/harq/uln_harq_pass.sv
 formal/uln_formal_reset.sv
 formal/uln_formal_harq_pass.sv
