@@ -396,6 +396,8 @@ module tb_harq_unit;
     params.ncb = N_W'(c.ncb);
     params.block = BLOCK_W'(c.block);
     params.blocks = BLOCK_W'(c.block + 1);
+    params.harq_format = HARQ_FMT_W'(HARQ_FMT_8BIT);
+    params.harq_block_bytes = N_W'((c.ncb + AXI_BYTES - 1) / AXI_BYTES * AXI_BYTES);
     fill_in.cmd_valid = 1'b1;
     fill_in.cmd_slot = SLOT_W'(c.slot);
     fill_in.cmd_core = c.core[0];
