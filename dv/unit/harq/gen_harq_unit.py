@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3]))
 
-from dv.model import code, params  # noqa: E402
+from dv.model import code, compand, params  # noqa: E402
 from dv.model import job as model_job  # noqa: E402
 
 SEED = 11
@@ -45,6 +45,7 @@ class Block:
     dep: int = -1
     fill_delay: int = 40
     scale: int = 0x100
+    fmt: int = 0
 
 
 @dataclasses.dataclass
@@ -67,16 +68,29 @@ def small_seg(bg, zc, kprime, ncb=None):
                                k=k, f=k - kprime, n=n, ncb=n if ncb is None else ncb)
 
 
-def region_size(seg):
-    return -(-seg.ncb // BEAT) * BEAT
+def region_size(block):
+    return compand.soft_stride(block.fmt, block.seg.ncb, block.seg.zc)
+
+
+def region_bytes(block):
+    return compand.block_bytes(block.fmt, block.seg.ncb, block.seg.zc)
 
 
 def region_offset(block):
-    return HARQ_BASE + block.pid * HARQ_STRIDE + block.r * region_size(block.seg)
+    return HARQ_BASE + block.pid * HARQ_STRIDE + block.r * region_size(block)
 
 
 def hex_bytes(values):
     return bytes(np.asarray(values, dtype=np.int64).astype(np.uint8))[::-1].hex() or "0"
+
+
+def set_code(data, block, position, pattern):
+    zc = block.seg.zc
+    width = compand.width(block.fmt)
+    start = 8 * (position // zc) * compand.column_bytes(block.fmt, zc) + width * (position % zc)
+    for bit in range(width):
+        index, shift = divmod(start + bit, 8)
+        data[index] = (data[index] & ~(1 << shift)) | (((pattern >> bit) & 1) << shift)
 
 
 def llr_bytes(block, rng):
@@ -95,8 +109,9 @@ def stored_values(block, rng):
         return rng.integers(-127, 128, ncb, dtype=np.int64)
     if block.stored == "saturated":
         values = np.where(rng.integers(0, 2, ncb) == 1, 127, -127)
-        # a byte of 0x80 is never written back, but software may leave one in the buffer
-        values[rng.integers(0, ncb, 16)] = -128
+        if block.fmt == 0:
+            # a byte of 0x80 is never written back, but software may leave one in the buffer
+            values[rng.integers(0, ncb, 16)] = -128
         return values
     if block.stored == "plus":
         return np.full(ncb, 127, dtype=np.int64)
@@ -105,6 +120,28 @@ def stored_values(block, rng):
         values[: ncb // 3] = rng.integers(-20, 21, ncb // 3)
         return values
     raise ValueError(block.stored)
+
+
+def stored_bytes(block, rng):
+    seg = block.seg
+    if block.fmt != 0 and block.stored == "random":
+        # any bits at all, the unused code and the padding of each column included
+        return bytearray(rng.integers(0, 256, region_bytes(block), dtype=np.int64).astype(np.uint8))
+    data = bytearray(compand.pack(block.fmt, stored_values(block, rng), seg.ncb, seg.zc))
+    if block.fmt != 0 and block.stored == "saturated":
+        # codes of -2^(W-1) are never written back, but software may leave one in the buffer
+        unused = 1 << (compand.width(block.fmt) - 1)
+        for position in rng.integers(0, seg.ncb, 16):
+            set_code(data, block, int(position), unused)
+    return data
+
+
+def preload_store(store, block, data):
+    start = block.r * region_size(block)
+    memory = store.memory.setdefault(block.pid, bytearray())
+    if len(memory) < start + len(data):
+        memory.extend(bytes(start + len(data) - len(memory)))
+    memory[start:start + len(data)] = data
 
 
 def emit_block(out, index, block, core, bank, store, preload, rng):
@@ -123,10 +160,11 @@ def emit_block(out, index, block, core, bank, store, preload, rng):
     old = None
     if block.harq:
         if preload:
-            old = stored_values(block, rng)
-            store.write(block.pid, block.r, old)
+            old = stored_bytes(block, rng)
+            preload_store(store, block, old)
     job = model_job.Job(bg2=int(seg.bg == 2), rv=block.rv, qm=block.qm, scale=block.scale,
-                        harq=block.harq, harq_first=block.first, harq_pid=block.pid)
+                        harq=block.harq, harq_first=block.first, harq_pid=block.pid,
+                        harq_format=block.fmt)
     _, _, _, bank_out, written_out, top_out = model_job.input_path(
         job, seg, llrs, gains, block.r, block.e, k0, store)
 
@@ -136,7 +174,7 @@ def emit_block(out, index, block, core, bank, store, preload, rng):
               f"{block.pid} {block.r} {int(seg.bg == 2)} {zc} {seg.ncb} {seg.kprime} {seg.k} "
               f"{region_offset(block)} {top_in} {in_mask:x} {top_out} {out_mask:x} "
               f"{block.kill_after} {block.reset_after} {block.error} {int(preload)} {block.dep} "
-              f"{block.fill_delay} {cols}\n")
+              f"{block.fill_delay} {cols} {block.fmt} {region_size(block)} {region_bytes(block)}\n")
     for c in np.nonzero(written_in)[0]:
         out.write(f"col {c} {hex_bytes(bank_in[c * zc:(c + 1) * zc])}\n")
     if block.harq:
@@ -145,13 +183,14 @@ def emit_block(out, index, block, core, bank, store, preload, rng):
             out.write(f"exp {c} {hex_bytes(bank_out[c * zc:(c + 1) * zc])}\n")
         if preload:
             write_chunks(out, "old", old)
-        write_chunks(out, "new", store.read(block.pid, block.r, seg.ncb))
+        write_chunks(out, "new", store.raw(block.pid, block.r, seg.ncb, zc, block.fmt))
     out.write("end\n")
 
 
-def write_chunks(out, tag, values):
-    for start in range(0, len(values), BEAT):
-        out.write(f"{tag} {start // BEAT} {hex_bytes(values[start:start + BEAT])}\n")
+def write_chunks(out, tag, data):
+    data = bytes(data)
+    for start in range(0, len(data), BEAT):
+        out.write(f"{tag} {start // BEAT} {data[start:start + BEAT][::-1].hex()}\n")
 
 
 def scenarios(lanes, rng):
@@ -260,13 +299,104 @@ def scenarios(lanes, rng):
                   fill_delay=FILL_CYCLES_E64000),
         ], lat_min=40, lat_max=120, ready_pct=100, busy_pct=0, perf=1),
     ]
+    # the release 1.0 scenarios again in each companded format
+    for fmt in (1, 2):
+        small += [in_format(scenario, fmt) for scenario in small[:8]]
+    for fmt in (0, 1, 2):
+        small += format_scenarios(fmt)
+        large += large_format_scenarios(fmt)
+
     chosen = small + (large if lanes >= 384 else [])
     for scenario in chosen:
         for block in scenario.blocks:
             assert block.seg.zc <= lanes
-            assert region_offset(block) + region_size(block.seg) <= WINDOW
-            assert (block.r + 1) * region_size(block.seg) <= HARQ_STRIDE
+            assert region_offset(block) + region_size(block) <= WINDOW
+            assert (block.r + 1) * region_size(block) <= HARQ_STRIDE
     return chosen
+
+
+def in_format(scenario, fmt):
+    blocks = [dataclasses.replace(block, name=f"{block.name}_f{fmt}", fmt=fmt)
+              for block in scenario.blocks]
+    return dataclasses.replace(scenario, name=f"{scenario.name}_f{fmt}", blocks=blocks)
+
+
+# each lifting size first written, then combined over what the pass wrote and over random bytes
+def format_scenarios(fmt):
+    lifting = [
+        small_seg(2, 2, 12),
+        small_seg(2, 3, 24),
+        small_seg(2, 5, 40),
+        small_seg(2, 7, 56),
+        small_seg(1, 15, 300),
+    ]
+    lifting_blocks = []
+    pid = 0
+    for seg in lifting:
+        first = len(lifting_blocks)
+        e = seg.ncb // 2 + 3
+        lifting_blocks += [
+            Block(f"zc{seg.zc}_first_f{fmt}", seg, slot=1 + pid % 7, pid=pid, rv=0, e=e,
+                  first=1, fmt=fmt),
+            Block(f"zc{seg.zc}_combine_f{fmt}", seg, slot=1 + (pid + 1) % 7, pid=pid, rv=2,
+                  e=e + 11, first=0, dep=first, fmt=fmt),
+            Block(f"zc{seg.zc}_combine_random_f{fmt}", seg, slot=1 + (pid + 2) % 7, pid=pid + 1,
+                  rv=1, e=e, first=0, fmt=fmt),
+        ]
+        pid += 2
+
+    # limited buffers whose last column is short, at odd and even lifting sizes
+    zc7_lbrm = small_seg(2, 7, 56, ncb=337)
+    zc5_lbrm = small_seg(2, 5, 40, ncb=173)
+    zc15_lbrm = small_seg(1, 15, 300, ncb=389)
+    zc28_lbrm = params.segment(600, 1, True, 1200)
+    assert all(seg.ncb % seg.zc for seg in (zc7_lbrm, zc5_lbrm, zc15_lbrm, zc28_lbrm))
+    lbrm_blocks = []
+    for index, seg in enumerate((zc7_lbrm, zc5_lbrm, zc15_lbrm, zc28_lbrm)):
+        first = len(lbrm_blocks)
+        pid = 20 + 3 * index
+        lbrm_blocks += [
+            Block(f"lbrm_zc{seg.zc}_first_f{fmt}", seg, slot=1, pid=pid, rv=0, e=seg.ncb,
+                  first=1, fmt=fmt),
+            Block(f"lbrm_zc{seg.zc}_combine_rv3_f{fmt}", seg, slot=2, pid=pid, rv=3,
+                  e=seg.ncb // 2, first=0, dep=first, fmt=fmt),
+            Block(f"lbrm_zc{seg.zc}_r1_random_f{fmt}", seg, slot=3, pid=pid + 1, r=1, rv=2,
+                  e=seg.ncb, first=0, fmt=fmt),
+            Block(f"lbrm_zc{seg.zc}_r2_saturated_f{fmt}", seg, slot=4, pid=pid + 1, r=2, rv=0,
+                  e=2 * seg.ncb, first=0, stored="saturated", llr="minus", scale=0xFFF, fmt=fmt),
+        ]
+    return [
+        Scenario(f"lifting_sizes_f{fmt}", lifting_blocks),
+        Scenario(f"limited_buffer_short_column_f{fmt}", lbrm_blocks, ready_pct=50, busy_pct=40),
+    ]
+
+
+def large_format_scenarios(fmt):
+    z384 = params.segment(8424, 1)
+    z384_lbrm = params.segment(8424, 1, True, 14000)
+    z64 = small_seg(1, 64, 1300)
+    z64_lbrm = small_seg(2, 64, 600, ncb=1999)
+    assert z384_lbrm.zc == 384 and z384_lbrm.ncb % 384
+    blocks = [
+        Block(f"z64_first_f{fmt}", z64, slot=1, pid=1, rv=0, e=3000, first=1, fmt=fmt),
+        Block(f"z64_combine_f{fmt}", z64, slot=2, pid=1, rv=2, e=2500, first=0, dep=0, fmt=fmt),
+        Block(f"z64_combine_random_f{fmt}", z64, slot=3, pid=2, rv=1, e=4000, first=0, fmt=fmt),
+        Block(f"z64_lbrm_first_f{fmt}", z64_lbrm, slot=4, pid=3, rv=0, e=2100, first=1, fmt=fmt),
+        Block(f"z64_lbrm_combine_f{fmt}", z64_lbrm, slot=5, pid=3, rv=2, e=1500, first=0, dep=3,
+              fmt=fmt),
+        Block(f"z384_first_f{fmt}", z384, slot=6, pid=4, rv=0, e=26000, first=1, fmt=fmt),
+        Block(f"z384_combine_f{fmt}", z384, slot=7, pid=4, rv=2, e=24000, first=0, dep=5,
+              fmt=fmt),
+        Block(f"z384_combine_random_f{fmt}", z384, slot=1, pid=5, rv=3, e=20000, first=0,
+              fmt=fmt),
+        Block(f"z384_saturated_f{fmt}", z384, slot=2, pid=6, rv=1, e=30000, first=0,
+              stored="saturated", llr="minus", scale=0xFFF, fmt=fmt),
+        Block(f"z384_lbrm_r1_f{fmt}", z384_lbrm, slot=3, pid=7, r=1, rv=2, e=15000, first=0,
+              fmt=fmt),
+        Block(f"z384_lbrm_r1_first_f{fmt}", z384_lbrm, slot=4, pid=8, r=1, rv=0, e=15000,
+              first=1, fmt=fmt),
+    ]
+    return [Scenario(f"formats_zc64_zc384_f{fmt}", blocks, ready_pct=60, busy_pct=30)]
 
 
 def write(path, lanes, rng):

@@ -37,6 +37,9 @@ package harq_unit_pkg;
     int dep;
     int fill_delay;
     int cols;
+    int fmt;
+    int block_stride;
+    int block_bytes;
 
     column_t in_col[int];
     column_t exp_col[int];
@@ -57,6 +60,31 @@ package harq_unit_pkg;
 
     function automatic int last_col();
       return (2 * zc + ncb - 1) / zc;
+    endfunction
+
+    function automatic int code_bits();
+      return (fmt == 1) ? 6 : (fmt == 2) ? 4 : SOFT_W;
+    endfunction
+
+    function automatic int column_count();
+      return (ncb + zc - 1) / zc;
+    endfunction
+
+    function automatic int column_lanes(int col);
+      return (col == column_count() - 1) ? ncb - col * zc : zc;
+    endfunction
+
+    // whole bytes of a column of the given lanes
+    function automatic int column_bytes(int lanes);
+      return (code_bits() * lanes + 7) / 8;
+    endfunction
+
+    function automatic int layout_bytes();
+      return (column_count() - 1) * column_bytes(zc) + column_bytes(column_lanes(column_count() - 1));
+    endfunction
+
+    function automatic int layout_stride();
+      return (layout_bytes() + AXI_BYTES - 1) / AXI_BYTES * AXI_BYTES;
     endfunction
   endclass
   // verilator lint_on DECLFILENAME

@@ -178,6 +178,12 @@ module tb_harq_unit;
   int check_pending_col;
   bit fill_port_owner_check;
 
+  // soft-buffer requests still due, one per column in circular-buffer order
+  case_t read_expect[$];
+  case_t write_expect[$];
+  int read_col;
+  int write_col;
+
   chunk_t shadow[WORDS];
   chunk_t expect_mem[WORDS];
   chunk_t other_mem[WORDS];
@@ -217,15 +223,78 @@ module tb_harq_unit;
 
   function automatic int chunk_bytes(case_t c, int chunk);
     int rest;
-    rest = c.ncb - chunk * AXI_BYTES;
+    rest = c.block_bytes - chunk * AXI_BYTES;
     return (rest < AXI_BYTES) ? rest : AXI_BYTES;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] column_address(case_t c, int col);
+    longint offset;
+    offset = longint'(c.pid) * longint'(harq_stride) + longint'(c.block) * c.layout_stride() +
+        longint'(col) * c.column_bytes(c.zc);
+    return harq_base + AXI_ADDR_W'(offset);
+  endfunction
+
+  // the case file and the bench each work out the layout
+  function automatic void check_layout(case_t c, longint base_offset);
+    longint region;
+    region = base_offset + longint'(c.pid) * longint'(harq_stride) +
+        longint'(c.block) * c.layout_stride();
+    if (c.block_bytes != c.layout_bytes() || c.block_stride != c.layout_stride() ||
+        c.region != region) begin
+      report($sformatf("%s: case file gives D %0d, S %0d, offset %0h, bench %0d, %0d, %0h", c.name,
+                       c.block_bytes, c.block_stride, c.region, c.layout_bytes(), c.layout_stride(),
+                       region));
+    end
+  endfunction
+
+  // a partly done block may stop short, and its remaining requests are then skipped
+  function automatic void check_request(string kind, ref case_t pending[$], ref int col,
+                                        input logic [AXI_ADDR_W-1:0] addr, input int len,
+                                        input int slot);
+    forever begin
+      case_t c;
+      logic [AXI_ADDR_W-1:0] want_addr;
+      int want_len;
+      if (pending.size() == 0) begin
+        report($sformatf("%s request at %0h of %0d bytes with no block expecting one", kind, addr,
+                         len));
+        return;
+      end
+      c = pending[0];
+      want_addr = column_address(c, col);
+      want_len = c.column_bytes(c.column_lanes(col));
+      if (addr != want_addr || len != want_len || slot != c.slot) begin
+        if (c.partial()) begin
+          void'(pending.pop_front());
+          col = 0;
+          continue;
+        end
+        report($sformatf("%s: %s request at %0h of %0d bytes for slot %0d, expected column %0d at %0h of %0d bytes",
+                         c.name, kind, addr, len, slot, col, want_addr, want_len));
+      end
+      col++;
+      if (col == c.column_count()) begin
+        void'(pending.pop_front());
+        col = 0;
+      end
+      return;
+    end
+  endfunction
+
+  function automatic void check_requests_done(string kind, case_t pending[$], int col);
+    foreach (pending[i]) begin
+      if (!pending[i].partial()) begin
+        report($sformatf("%s: %0d of %0d %s requests seen", pending[i].name, (i == 0) ? col : 0,
+                         pending[i].column_count(), kind));
+      end
+    end
   endfunction
 
   // case file
   function automatic bit read_block(int fd, int index, output case_t c);
     string name;
     string tag;
-    int values[23];
+    int values[24];
     logic [MAX_COLS-1:0] in_written;
     logic [MAX_COLS-1:0] exp_written;
     longint region;
@@ -233,7 +302,7 @@ module tb_harq_unit;
     c = new();
     got = $fscanf(
         fd,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %h %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %h %d %d %d %d %d %d %d %d %d %d",
         name,
         values[0],
         values[1],
@@ -258,9 +327,12 @@ module tb_harq_unit;
         values[17],
         values[18],
         values[19],
-        values[20]
+        values[20],
+        values[21],
+        values[22],
+        values[23]
     );
-    if (got != 25) begin
+    if (got != 28) begin
       return 1'b0;
     end
     c.name = name;
@@ -289,6 +361,9 @@ module tb_harq_unit;
     c.dep = values[18];
     c.fill_delay = values[19];
     c.cols = values[20];
+    c.fmt = values[21];
+    c.block_stride = values[22];
+    c.block_bytes = values[23];
     forever begin
       int position;
       column_t column;
@@ -343,7 +418,7 @@ module tb_harq_unit;
       if (c.error != 0) begin
         for (
             longint page = c.region / PAGE_BYTES;
-            page <= (c.region + c.ncb - 1) / PAGE_BYTES;
+            page <= (c.region + c.block_bytes - 1) / PAGE_BYTES;
             page++
         ) begin
           u_mem.error_page[page] = 1'b1;
@@ -396,8 +471,8 @@ module tb_harq_unit;
     params.ncb = N_W'(c.ncb);
     params.block = BLOCK_W'(c.block);
     params.blocks = BLOCK_W'(c.block + 1);
-    params.harq_format = HARQ_FMT_W'(HARQ_FMT_8BIT);
-    params.harq_block_bytes = N_W'((c.ncb + AXI_BYTES - 1) / AXI_BYTES * AXI_BYTES);
+    params.harq_format = HARQ_FMT_W'(c.fmt);
+    params.harq_block_bytes = N_W'(c.block_stride);
     fill_in.cmd_valid = 1'b1;
     fill_in.cmd_slot = SLOT_W'(c.slot);
     fill_in.cmd_core = c.core[0];
@@ -540,6 +615,22 @@ module tb_harq_unit;
       next_command++;
       command_active = 1'b0;
       command_gap = $urandom_range(3);
+      if (c.harq != 0) begin
+        if (c.first == 0) begin
+          read_expect.push_back(c);
+        end
+        write_expect.push_back(c);
+      end
+    end
+
+    // soft-buffer requests
+    if (harq_rd[0].req_valid && harq_rd[0].req_ready) begin
+      check_request("read", read_expect, read_col, harq_rd[0].req_addr, int'(harq_rd[0].req_len),
+                    int'(harq_rd[0].req_slot));
+    end
+    if (harq_wr[0].req_valid && harq_wr[0].req_ready) begin
+      check_request("write", write_expect, write_col, harq_wr[0].req_addr,
+                    int'(harq_wr[0].req_len), int'(harq_wr[0].req_slot));
     end
 
     // command forwarded to the input path
@@ -698,6 +789,10 @@ module tb_harq_unit;
     awaiting_done.delete();
     loader_queue.delete();
     check_queue.delete();
+    read_expect.delete();
+    write_expect.delete();
+    read_col = 0;
+    write_col = 0;
     next_command = 0;
     next_forward = 0;
     command_active = 1'b0;
@@ -752,6 +847,8 @@ module tb_harq_unit;
         if (idle_run >= IDLE_CYCLES) begin
           check_memory();
           check_events();
+          check_requests_done("read", read_expect, read_col);
+          check_requests_done("write", write_expect, write_col);
           scenario_over = 1'b1;
         end
       end
@@ -835,6 +932,7 @@ module tb_harq_unit;
           report("bad block in case file");
           break;
         end
+        check_layout(c, base_offset);
         cases.push_back(c);
       end
       u_mem.latency_min  = lat_min;
