@@ -299,7 +299,7 @@ def scenarios(lanes, rng):
                   fill_delay=FILL_CYCLES_E64000),
         ], lat_min=40, lat_max=120, ready_pct=100, busy_pct=0, perf=1),
     ]
-    # the release 1.0 scenarios again in each companded format
+    # the scenarios above again in each companded format
     for fmt in (1, 2):
         small += [in_format(scenario, fmt) for scenario in small[:8]]
     for fmt in (0, 1, 2):
