@@ -23,3 +23,10 @@ run-compand_unit: $(COMPAND_BUILD)/Vtb $(COMPAND_BUILD)/compand.cases
 	  | tee $(COMPAND_BUILD)/run.log
 	grep -qx PASS $(COMPAND_BUILD)/run.log
 	! grep -q "%Error" $(COMPAND_BUILD)/run.log
+
+# the bench is read by slang too, with the lint target
+.PHONY: lint-tb-compand
+lint: lint-tb-compand
+
+lint-tb-compand:
+	$(SLANG) -q -Irtl -Iinclude $(COMPAND_SOURCES) --top tb_compand_unit
