@@ -3,7 +3,8 @@
 
 Code-block segmentation (C, K', Zc, K, F) comes from py3gpp's getCBSInfo. Ncb, k0, E_r and
 the buffer offsets follow 3GPP TS 38.212 clauses 5.4.2.1 and 5.4.2.2 and are computed here
-without reference to the RTL.
+without reference to the RTL. The soft-buffer block size is worked out here column by column,
+apart from the bit-true model, so that the two cross-check each other.
 """
 
 import argparse
@@ -21,10 +22,15 @@ K0_NUMERATOR = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
 
 FIELDS = ("opcode bg2 rv qm layers_minus1 early_term retry csi harq report offset_override "
           "retry_offset_override lbrm tbs g max_iter offset retry_offset tbs_lbrm harq_stride "
-          "kill_after").split()
+          "kill_after harq_format").split()
 
 # encoder and combiner built, per lane setting
 FEATURES = {384: True, 96: False}
+
+CODE_BITS = {0: 8, 1: 6, 2: 4}
+
+# value of a block key that the bench does not compare
+UNCHECKED = -1
 
 
 def lifting(zc):
@@ -32,6 +38,16 @@ def lifting(zc):
         if zc in row:
             return set_idx, row[0], row.index(zc)
     raise ValueError(zc)
+
+
+def harq_block_bytes(fmt, ncb, zc):
+    """S: every column in whole bytes of its own, the block rounded up to 64 bytes."""
+    total = 0
+    for start in range(0, ncb, zc):
+        lanes = min(zc, ncb - start)
+        bits = CODE_BITS[fmt] * lanes
+        total += bits // 8 + (bits % 8 != 0)
+    return (total + 63) // 64 * 64
 
 
 def expect(desc, lanes, features, retry_built=True):
@@ -69,7 +85,8 @@ def expect(desc, lanes, features, retry_built=True):
     if ncb <= k - 2 * zc:
         return ST_DESC_ERROR, c, []
     # each block of HARQ soft bits starts on a 64-byte boundary
-    if desc["harq"] and c * (-(-ncb // 64) * 64) > desc["harq_stride"]:
+    stride = harq_block_bytes(desc["harq_format"], ncb, zc)
+    if desc["harq"] and c * stride > desc["harq_stride"]:
         return ST_DESC_ERROR, c, []
     k0 = (K0_NUMERATOR[bgn][desc["rv"]] * ncb // n) * zc
     g = desc["g"]
@@ -100,7 +117,9 @@ def expect(desc, lanes, features, retry_built=True):
                            tb_crc_in_block=int(c == 1), tb_crc24=int(a > 3824),
                            max_iter=desc["max_iter"], offset=offset, retry_offset=retry_offset,
                            early_term=desc["early_term"], retry=desc["retry"], bg2=desc["bg2"],
-                           llr_offset=llr, csi_offset=csi))
+                           llr_offset=llr, csi_offset=csi,
+                           harq_block_bytes=stride if desc["harq"] else UNCHECKED,
+                           harq_format=desc["harq_format"] if desc["harq"] else UNCHECKED))
         llr += e_list[r]
         csi += e_list[r] // qm
     return ST_OK, c, blocks
@@ -108,7 +127,7 @@ def expect(desc, lanes, features, retry_built=True):
 
 BLOCK_KEYS = ("block blocks zc set_idx zc_a zc_j k_prime k n ncb k0 e qm tb_crc_in_block "
               "tb_crc24 max_iter offset retry_offset early_term retry bg2 llr_offset "
-              "csi_offset").split()
+              "csi_offset harq_block_bytes harq_format").split()
 
 
 def base_desc(rng):
@@ -137,7 +156,7 @@ def base_desc(rng):
                 lbrm=int(rng.random() < 0.3), tbs=tbs, g=sym * qm * (layers_minus1 + 1),
                 max_iter=rng.randint(1, 63), offset=rng.randint(0, 31),
                 retry_offset=rng.randint(0, 31), tbs_lbrm=tbs_lbrm,
-                harq_stride=64 * rng.randint(0, 2**20), kill_after=-1)
+                harq_stride=64 * rng.randint(0, 2**20), kill_after=-1, harq_format=0)
 
 
 def directed(rng):
@@ -201,6 +220,24 @@ def directed(rng):
     add(tbs=2**32 - 8)
     add(opcode=0, tbs=0, harq=1)
     add(harq=1, tbs=0)
+    # harq stride in each format: C = 12 at Zc 384 fits 12 S in formats 1 and 2, and one word
+    # less does not
+    for fmt, stride in ((0, 25344), (1, 19008), (2, 12672)):
+        for less in (0, 64):
+            for job_fmt in (fmt, 0):
+                add(harq=1, harq_format=job_fmt, bg2=0, tbs=100000, lbrm=0, qm=2,
+                    layers_minus1=0, g=24000, harq_stride=12 * stride - less)
+    # odd Zc 7 with a short last column: Ncb 90 gives S of 128, 128 and 64 bytes
+    for fmt in (0, 1, 2):
+        for stride in (64, 128):
+            add(harq=1, harq_format=fmt, bg2=1, tbs=24, lbrm=1, tbs_lbrm=60, rv=1, qm=2,
+                layers_minus1=0, g=300, harq_stride=stride)
+    # odd Zc 7 in BG1 with Ncb 300 (S of 320 and 192 bytes), and Zc 28 with the full buffer
+    for fmt in (1, 2):
+        add(harq=1, harq_format=fmt, bg2=0, tbs=120, lbrm=1, tbs_lbrm=200, rv=2, qm=2,
+            layers_minus1=0, g=500, harq_stride=192)
+        add(harq=1, harq_format=fmt, bg2=1, tbs=200, lbrm=0, qm=2, layers_minus1=0, g=2000,
+            harq_stride=1088)
     # kills during emission and during the calculation
     add(bg2=0, tbs=400000, qm=2, layers_minus1=0, g=2 * 50 * 2000, kill_after=5)
     add(bg2=0, tbs=200000, kill_after=0)
@@ -216,7 +253,15 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    cases = directed(rng) + [base_desc(rng) for _ in range(args.random)]
+    cases = directed(rng)
+    count = len(cases)
+    cases += [base_desc(rng) for _ in range(args.random)]
+
+    # half the random cases become HARQ jobs in a random format
+    for desc in cases[count:]:
+        if rng.random() < 0.5:
+            desc["harq"] = 1
+            desc["harq_format"] = rng.randint(0, 2)
     with open(args.out, "w") as out:
         out.write(f"{len(cases)} {len(args.lanes)}\n")
         for desc in cases:

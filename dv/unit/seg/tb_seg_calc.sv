@@ -4,8 +4,8 @@ module tb_seg_calc;
   localparam int NUM_UNITS = 2;
   localparam int UNIT_LANES[NUM_UNITS] = '{384, 96};
   localparam bit UNIT_FEATURES[NUM_UNITS] = '{1'b1, 1'b0};
-  localparam int NUM_FIELDS = 21;
-  localparam int NUM_KEYS = 23;
+  localparam int NUM_FIELDS = 22;
+  localparam int NUM_KEYS = 25;
   localparam int MAX_CASES = 1024;
   localparam int MAX_ROWS = 32768;
   localparam int WATCHDOG_CYCLES = 4000000;
@@ -32,7 +32,8 @@ module tb_seg_calc;
     F_RETRY_OFFSET,
     F_TBS_LBRM,
     F_HARQ_STRIDE,
-    F_KILL_AFTER
+    F_KILL_AFTER,
+    F_HARQ_FORMAT
   } field_e;
 
   logic clk = 1'b0;
@@ -56,7 +57,8 @@ module tb_seg_calc;
   int exp_blocks[NUM_UNITS][MAX_CASES];
   int exp_count[NUM_UNITS][MAX_CASES];
   int exp_first[NUM_UNITS][MAX_CASES];
-  longint unsigned exp_row[MAX_ROWS][NUM_KEYS];
+  // a key of -1 is not compared (the soft-buffer fields of a job without HARQ)
+  longint exp_row[MAX_ROWS][NUM_KEYS];
   bit loaded = 0;
   int errors = 0;
   int units_done = 0;
@@ -169,7 +171,9 @@ module tb_seg_calc;
       19: return 64'(p.retry_en);
       20: return 64'(p.bg2);
       21: return llr;
-      default: return csi;
+      22: return csi;
+      23: return 64'(p.harq_block_bytes);
+      default: return 64'(p.harq_format);
     endcase
   endfunction
 
@@ -178,6 +182,7 @@ module tb_seg_calc;
     uln_blk_if blk ();
     logic [MAX_JOB_SLOTS-1:0] kill;
     logic [31:0] harq_stride;
+    logic [HARQ_FMT_W-1:0] harq_format;
 
     // the first unit has the encoder and the combiner, the second has neither
     uln_seg_calc #(
@@ -193,7 +198,7 @@ module tb_seg_calc;
         .offset_bg2(5'd3),
         .retry_offset_bg2(5'd4),
         .harq_stride(harq_stride),
-        .harq_format(HARQ_FMT_W'(0)),
+        .harq_format(harq_format),
         .kill(kill),
         .blk(blk)
     );
@@ -207,6 +212,7 @@ module tb_seg_calc;
       blk.ready = 1'b0;
       kill = '0;
       harq_stride = '0;
+      harq_format = '0;
       max_latency[u] = 0;
       wait (rst_n);
       @(posedge clk);
@@ -225,6 +231,7 @@ module tb_seg_calc;
         job.slot <= SLOT_W'(slot);
         job.job <= make_job(c);
         harq_stride <= 32'(desc_field[c][F_HARQ_STRIDE]);
+        harq_format <= HARQ_FMT_W'(desc_field[c][F_HARQ_FORMAT]);
         // ready is sampled mid-cycle, the handshake is the next rising edge
         do @(negedge clk); while (!job.ready);
         @(posedge clk);
@@ -263,7 +270,7 @@ module tb_seg_calc;
                 for (int key = 0; key < NUM_KEYS; key++) begin
                   longint unsigned value;
                   value = params_key(blk.params, 64'(blk.llr_offset), 64'(blk.csi_offset), key);
-                  if (value != exp_row[row][key]) begin
+                  if (exp_row[row][key] >= 0 && value != 64'(exp_row[row][key])) begin
                     $display("unit %0d case %0d block %0d: key %0d is %0d, expected %0d", u, c,
                              got, key, value, exp_row[row][key]);
                     count_error();
