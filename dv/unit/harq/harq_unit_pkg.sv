@@ -80,7 +80,8 @@ package harq_unit_pkg;
     endfunction
 
     function automatic int layout_bytes();
-      return (column_count() - 1) * column_bytes(zc) + column_bytes(column_lanes(column_count() - 1));
+      return (column_count() - 1) * column_bytes(zc) +
+          column_bytes(column_lanes(column_count() - 1));
     endfunction
 
     function automatic int layout_stride();

@@ -49,8 +49,8 @@ module tb_compand_unit;
     #1;
     checks++;
     if (int'(expand_value) != want) begin
-      report($sformatf("expand format %0d code %0h: %0d, expected %0d", fmt, pattern, expand_value,
-                       want));
+      report($sformatf(
+             "expand format %0d code %0h: %0d, expected %0d", fmt, pattern, expand_value, want));
     end
 
     // bits above the code must not matter
@@ -64,8 +64,14 @@ module tb_compand_unit;
         #1;
         checks++;
         if (int'(expand_value) != want) begin
-          report($sformatf("expand format %0d code %0h with high bits %0h: %0d, expected %0d", fmt,
-                           pattern, high, expand_value, want));
+          report($sformatf(
+                 "expand format %0d code %0h with high bits %0h: %0d, expected %0d",
+                 fmt,
+                 pattern,
+                 high,
+                 expand_value,
+                 want
+                 ));
         end
       end
     end
@@ -80,14 +86,17 @@ module tb_compand_unit;
     #1;
     checks++;
     if (width < SOFT_W && (compress_code >> width) != '0) begin
-      report($sformatf("compress format %0d value %0d: high code bits set in %0h", fmt, value,
-                       compress_code));
+      report($sformatf(
+             "compress format %0d value %0d: high code bits set in %0h", fmt, value, compress_code
+             ));
     end
     if (compress_code != SOFT_W'(want)) begin
-      report($sformatf("compress format %0d value %0d: code %0h, expected %0h", fmt, value,
-                       compress_code, want));
+      report(
+          $sformatf(
+          "compress format %0d value %0d: code %0h, expected %0h", fmt, value, compress_code, want
+          ));
     end
-    compress_seen[fmt][value & (PATTERNS - 1)] = 1'b1;
+    compress_seen[fmt][value&(PATTERNS-1)] = 1'b1;
   endtask
 
   // every code but the unused pattern comes back unchanged through both converters
@@ -99,15 +108,20 @@ module tb_compand_unit;
         continue;
       end
       expand_format = HARQ_FMT_W'(fmt);
-      expand_code = SOFT_W'(pattern);
+      expand_code   = SOFT_W'(pattern);
       #1;
       compress_format = HARQ_FMT_W'(fmt);
-      compress_value = expand_value;
+      compress_value  = expand_value;
       #1;
       checks++;
       if (compress_code != SOFT_W'(pattern)) begin
-        report($sformatf("format %0d code %0h reads as %0d and is written back as %0h", fmt,
-                         pattern, expand_value, compress_code));
+        report($sformatf(
+               "format %0d code %0h reads as %0d and is written back as %0h",
+               fmt,
+               pattern,
+               expand_value,
+               compress_code
+               ));
       end
     end
   endtask
@@ -134,7 +148,9 @@ module tb_compand_unit;
 
     // table from the model
     finished = 1'b0;
-    while (!finished && $fgets(line, fd) != 0) begin
+    while (!finished && $fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") begin
         continue;
       end
@@ -143,8 +159,9 @@ module tb_compand_unit;
       end
       if (tag == "finish") begin
         finished = 1'b1;
-      end else if ($sscanf(line, "%s %d %d %d", tag, fmt, first, second) != 4 ||
-                   fmt < 0 || fmt >= int'(NUM_FORMATS)) begin
+      end else if ($sscanf(
+              line, "%s %d %d %d", tag, fmt, first, second
+          ) != 4 || fmt < 0 || fmt >= int'(NUM_FORMATS)) begin
         report($sformatf("unparsed line: %s", line));
       end else if (tag == "expand") begin
         check_expand(fmt, first, second);

@@ -241,9 +241,16 @@ module tb_harq_unit;
         longint'(c.block) * c.layout_stride();
     if (c.block_bytes != c.layout_bytes() || c.block_stride != c.layout_stride() ||
         c.region != region) begin
-      report($sformatf("%s: case file gives D %0d, S %0d, offset %0h, bench %0d, %0d, %0h", c.name,
-                       c.block_bytes, c.block_stride, c.region, c.layout_bytes(), c.layout_stride(),
-                       region));
+      report($sformatf(
+             "%s: case file gives D %0d, S %0d, offset %0h, bench %0d, %0d, %0h",
+             c.name,
+             c.block_bytes,
+             c.block_stride,
+             c.region,
+             c.layout_bytes(),
+             c.layout_stride(),
+             region
+             ));
     end
   endfunction
 
@@ -256,8 +263,8 @@ module tb_harq_unit;
       logic [AXI_ADDR_W-1:0] want_addr;
       int want_len;
       if (pending.size() == 0) begin
-        report($sformatf("%s request at %0h of %0d bytes with no block expecting one", kind, addr,
-                         len));
+        report($sformatf(
+               "%s request at %0h of %0d bytes with no block expecting one", kind, addr, len));
         return;
       end
       c = pending[0];
@@ -269,8 +276,17 @@ module tb_harq_unit;
           col = 0;
           continue;
         end
-        report($sformatf("%s: %s request at %0h of %0d bytes for slot %0d, expected column %0d at %0h of %0d bytes",
-                         c.name, kind, addr, len, slot, col, want_addr, want_len));
+        report($sformatf(
+               "%s: %s request at %0h of %0d bytes for slot %0d, expected column %0d at %0h of %0d bytes",
+               c.name,
+               kind,
+               addr,
+               len,
+               slot,
+               col,
+               want_addr,
+               want_len
+               ));
       end
       col++;
       if (col == c.column_count()) begin
@@ -284,8 +300,13 @@ module tb_harq_unit;
   function automatic void check_requests_done(string kind, case_t pending[$], int col);
     foreach (pending[i]) begin
       if (!pending[i].partial()) begin
-        report($sformatf("%s: %0d of %0d %s requests seen", pending[i].name, (i == 0) ? col : 0,
-                         pending[i].column_count(), kind));
+        report($sformatf(
+               "%s: %0d of %0d %s requests seen",
+               pending[i].name,
+               (i == 0) ? col : 0,
+               pending[i].column_count(),
+               kind
+               ));
       end
     end
   endfunction
@@ -629,8 +650,8 @@ module tb_harq_unit;
                     int'(harq_rd[0].req_slot));
     end
     if (harq_wr[0].req_valid && harq_wr[0].req_ready) begin
-      check_request("write", write_expect, write_col, harq_wr[0].req_addr,
-                    int'(harq_wr[0].req_len), int'(harq_wr[0].req_slot));
+      check_request("write", write_expect, write_col, harq_wr[0].req_addr, int'(harq_wr[0].req_len),
+                    int'(harq_wr[0].req_slot));
     end
 
     // command forwarded to the input path
@@ -854,14 +875,15 @@ module tb_harq_unit;
       end
       if (cycle - last_progress > STALL_LIMIT) begin
         // the verdict goes out before the state dump so that a fault in the dump cannot hide it
-        $display("FAIL: watchdog, no progress for %0d cycles in %s, %0d blocks outstanding", STALL_LIMIT,
-                 scenario_name, awaiting_done.size());
+        $display("FAIL: watchdog, no progress for %0d cycles in %s, %0d blocks outstanding",
+                 STALL_LIMIT, scenario_name, awaiting_done.size());
         $display("pass state %s, reader active %0d, entries %0d, master idle %0d, kill %b",
                  dut.u_pass.state.name(), dut.u_reader.active, dut.u_pass.entry_count, master_idle,
                  kill);
         $display("head %s, columns read %0d, issued valid %0d count %0d, rsp valid %0d",
-                 awaiting_done.size() != 0 ? awaiting_done[0].name : "none", dut.u_pass.columns_read,
-                 dut.u_pass.count_valid, dut.u_pass.count, harq_rd[0].rsp_valid);
+                 awaiting_done.size() != 0 ? awaiting_done[0].name : "none",
+                 dut.u_pass.columns_read, dut.u_pass.count_valid, dut.u_pass.count,
+                 harq_rd[0].rsp_valid);
         $finish;
       end
     end
