@@ -277,7 +277,7 @@ module tb_harq_unit;
           continue;
         end
         report($sformatf(
-               "%s: %s request at %0h of %0d bytes for slot %0d, expected column %0d at %0h of %0d bytes",
+               "%s: %s request at %0h of %0d bytes, slot %0d, expected column %0d at %0h of %0d",
                c.name,
                kind,
                addr,
