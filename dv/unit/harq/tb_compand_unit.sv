@@ -53,26 +53,21 @@ module tb_compand_unit;
              "expand format %0d code %0h: %0d, expected %0d", fmt, pattern, expand_value, want));
     end
 
-    // bits above the code must not matter
-    if (width < SOFT_W) begin
-      for (int trial = 0; trial < 4; trial++) begin
-        high = SOFT_W'($urandom) & ~SOFT_W'((1 << width) - 1);
-        if (trial == 0) begin
-          high = ~SOFT_W'((1 << width) - 1);
-        end
-        expand_code = high | SOFT_W'(pattern);
-        #1;
-        checks++;
-        if (int'(expand_value) != want) begin
-          report($sformatf(
-                 "expand format %0d code %0h with high bits %0h: %0d, expected %0d",
-                 fmt,
-                 pattern,
-                 high,
-                 expand_value,
-                 want
-                 ));
-        end
+    // every value of the ignored bits above the code
+    for (int upper = 1; upper < (1 << (SOFT_W - width)); upper++) begin
+      high = SOFT_W'(upper << width);
+      expand_code = high | SOFT_W'(pattern);
+      #1;
+      checks++;
+      if (int'(expand_value) != want) begin
+        report($sformatf(
+               "expand format %0d code %0h with high bits %0h: %0d, expected %0d",
+               fmt,
+               pattern,
+               high,
+               expand_value,
+               want
+               ));
       end
     end
     expand_seen[fmt][pattern] = 1'b1;
@@ -135,7 +130,6 @@ module tb_compand_unit;
     int first;
     int second;
     bit finished;
-    void'($urandom(7));
     if (!$value$plusargs("cases=%s", path)) begin
       $display("FAIL: no +cases file");
       $finish;
