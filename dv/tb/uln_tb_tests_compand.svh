@@ -29,14 +29,29 @@
   function string compand_label(uln_tb_vec vec);
     string kind = "combining";
     if (vec.get("harq_first") != 0) kind = "first";
-    return $sformatf("process %0d, format %0d, %s rv %0d, Zc %0d, Ncb %0d", vec.get("harq_pid"),
-                     vec.harq_format(), kind, vec.get("rv"), vec.zc, vec.n_cb());
+    return $sformatf(
+        "process %0d, format %0d, %s rv %0d, Zc %0d, Ncb %0d",
+        vec.get(
+            "harq_pid"
+        ),
+        vec.harq_format(),
+        kind,
+        vec.get(
+            "rv"
+        ),
+        vec.zc,
+        vec.n_cb()
+    );
   endfunction
 
   task automatic compand_start(uln_tb_vec first);
+    bit [31:0] value;
     env.data_mem.set_stress(80, 16);
     env.harq_mem.set_stress(60, 40);
     harq_start(first);
+    env.read_reg("ULN_REG_CAPABILITY", value);
+    env.check((value & hdr("ULN_CAP_COMPAND")) != 0, $sformatf(
+              "CAPABILITY 0x%08h without COMPAND in a build with HARQ_EN 1", value));
   endtask
 
   // A job is posted once the job before it on its process has completed, so the soft buffer is
@@ -55,7 +70,9 @@
       end
     end
     env.drain(1_000_000, what);
-    foreach (posted[i]) env.check(posted[i].done, $sformatf("%s did not complete", posted[i].name()));
+    foreach (posted[i]) begin
+      env.check(posted[i].done, $sformatf("%s did not complete", posted[i].name()));
+    end
     harq_table('{}, what);
   endtask
 
@@ -81,12 +98,16 @@
   endfunction
 
   function bit odd_zc(uln_tb_vec list[$], int format);
-    foreach (list[i]) if (list[i].harq_format() == format && list[i].zc % 2 == 1) return 1;
+    foreach (list[i]) begin
+      if (list[i].harq_format() == format && list[i].zc % 2 == 1) return 1;
+    end
     return 0;
   endfunction
 
   function bit partial_column(uln_tb_vec list[$], int format);
-    foreach (list[i]) if (list[i].harq_format() == format && list[i].last_column() != list[i].zc) return 1;
+    foreach (list[i]) begin
+      if (list[i].harq_format() == format && list[i].last_column() != list[i].zc) return 1;
+    end
     return 0;
   endfunction
 
@@ -108,9 +129,10 @@
     compand_expect(odd_zc(list, 1) && odd_zc(list, 2), "combine: no odd Zc in formats 1 and 2");
     foreach (list[i]) begin
       if (list[i].get("harq_pid") <= 202)
-        compand_expect(list[i].expected["tb_crc_ok"] == (list[i].get("harq_first") == 0),
-                       $sformatf("combine: %s is not a failing first and a passing combination",
-                                 compand_label(list[i])));
+        compand_expect(
+            list[i].expected["tb_crc_ok"] == (list[i].get("harq_first") == 0), $sformatf(
+            "combine: %s is not a failing first and a passing combination", compand_label(list[i])
+            ));
     end
     compand_run("companded combining", list);
   endtask
@@ -123,8 +145,16 @@
       int jobs = 0;
       foreach (list[i]) jobs += list[i].harq_format() == format;
       compand_expect(jobs >= 6 && partial_column(list, format) && odd_zc(list, format), $sformatf(
-                     "third: format %0d has %0d jobs, a partial column %0d, an odd Zc %0d", format,
-                     jobs, partial_column(list, format), odd_zc(list, format)));
+                     "third: format %0d has %0d jobs, a partial column %0d, an odd Zc %0d",
+                     format,
+                     jobs,
+                     partial_column(
+                         list, format
+                     ),
+                     odd_zc(
+                         list, format
+                     )
+                     ));
     end
     compand_run("third transmissions", list);
   endtask
@@ -137,7 +167,9 @@
     uln_tb_vec firsts[$];
     int reads = 0;
     compand_vectors(220, 231, list);
-    foreach (list[i]) if (list[i].get("harq_first") != 0) firsts.push_back(list[i]);
+    foreach (list[i]) begin
+      if (list[i].get("harq_first") != 0) firsts.push_back(list[i]);
+    end
     compand_expect(firsts.size() == 12 && odd_zc(list, 1) && odd_zc(list, 2),
                    "midbuffer: 12 first transmissions with odd Zc in formats 1 and 2 expected");
     foreach (firsts[i]) begin
@@ -147,8 +179,9 @@
 
     compand_start(list[0]);
     foreach (firsts[i]) begin
-      env.post(make_job(firsts[i], int'(firsts[i].get("queue")), {
-                        compand_label(firsts[i]), ", empty buffer"}));
+      env.post(make_job(
+               firsts[i], int'(firsts[i].get("queue")), {compand_label(firsts[i]), ", empty buffer"}
+               ));
     end
     env.drain(1_000_000, "mid-buffer first transmissions");
 
@@ -156,14 +189,23 @@
     foreach (firsts[i]) begin
       int next = i % 6 == 5 ? i - 5 : i + 1;
       int pid = int'(firsts[next].get("harq_pid"));
-      env.post(harq_job(firsts[i], int'(firsts[i].get("queue")), pid, $sformatf(
-                        "%s, over process %0d", compand_label(firsts[i]), pid)));
+      env.post(harq_job(
+               firsts[i],
+               int'(firsts[i].get(
+                   "queue"
+               )),
+               pid,
+               $sformatf(
+                   "%s, over process %0d", compand_label(firsts[i]), pid)
+               ));
     end
     env.drain(1_000_000, "mid-buffer first transmissions over other codes");
-    foreach (env.harq_mem.bursts[i]) reads += !env.harq_mem.bursts[i].write;
-    env.check(env.harq_mem.bursts.size() != 0 && reads == 0, $sformatf(
-              "first transmissions made %0d HARQ read bursts of %0d", reads,
-              env.harq_mem.bursts.size()));
+    foreach (env.harq_mem.bursts[i]) begin
+      if (!env.harq_mem.bursts[i].write) reads++;
+    end
+    env.check(
+        env.harq_mem.bursts.size() != 0 && reads == 0, $sformatf(
+        "first transmissions made %0d HARQ read bursts of %0d", reads, env.harq_mem.bursts.size()));
 
     compand_post("mid-buffer first and combining transmissions", list);
   endtask
@@ -174,8 +216,13 @@
     compand_vectors(240, 244, list);
     foreach (list[i]) begin
       compand_expect(list[i].filler() >= 4 * list[i].zc, $sformatf(
-                     "filler: %s has %0d filler bits at Zc %0d", compand_label(list[i]),
-                     list[i].filler(), list[i].zc));
+                     "filler: %s has %0d filler bits at Zc %0d",
+                     compand_label(
+                         list[i]
+                     ),
+                     list[i].filler(),
+                     list[i].zc
+                     ));
     end
     for (int format = 0; format < 3; format++)
       compand_expect(has_job(list, format, 0), $sformatf("filler: no job in format %0d", format));
@@ -190,7 +237,8 @@
                      "saturated: %s has LLRs below saturation", compand_label(list[i])));
     end
     for (int format = 0; format < 3; format++)
-      compand_expect(has_job(list, format, 0), $sformatf("saturated: no job in format %0d", format));
+      compand_expect(has_job(list, format, 0), $sformatf("saturated: no job in format %0d", format
+                     ));
     compand_run("saturated input", list);
   endtask
 
@@ -199,10 +247,15 @@
     uln_tb_vec list[$];
     compand_vectors(250, 255, list);
     foreach (list[i]) begin
-      compand_expect(list[i].harq_preload.size() == list[i].block_bytes() &&
-                         list[i].get("harq_first") == 0 && list[i].harq_format() != 0, $sformatf(
-                     "unused: %s has a preload of %0d bytes, D %0d", compand_label(list[i]),
-                     list[i].harq_preload.size(), list[i].block_bytes()));
+      compand_expect(list[i].harq_preload.size() == list[i].block_bytes() && list[i].get(
+                     "harq_first") == 0 && list[i].harq_format() != 0, $sformatf(
+                     "unused: %s has a preload of %0d bytes, D %0d",
+                     compand_label(
+                         list[i]
+                     ),
+                     list[i].harq_preload.size(),
+                     list[i].block_bytes()
+                     ));
     end
     compand_expect(partial_column(list, 1) && partial_column(list, 2),
                    "unused: no partial column in formats 1 and 2");
@@ -231,16 +284,17 @@
     end
     compand_expect(rises >= 2 && falls >= 1 && list[0].harq_image.size() != 0, $sformatf(
                    "format_change: %0d rises and %0d falls of the format", rises, falls));
-    compand_expect(wide.size() == 2 && wide[0].harq_format() == 1 && wide[1].harq_format() == 2 &&
+    compand_expect(
+        wide.size() == 2 && wide[0].harq_format() == 1 && wide[1].harq_format() == 2 &&
                        wide[0].soft_stride() > 1024 && wide[1].soft_stride() <= 1024,
-                   "format_change: process 262 is not one job whose S falls to 1,024 in format 2");
+        "format_change: process 262 is not one job whose S falls to 1,024 in format 2");
 
     compand_start(list[0]);
     foreach (list[i]) begin
       byte unsigned empty[];
       env.preload_harq(int'(list[i].get("harq_pid")), empty);
     end
-    for (int i = 0; i < list.size(); ) begin
+    for (int i = 0; i < list.size();) begin
       uln_tb_vec epoch[$];
       int format = list[i].harq_format();
       while (i < list.size() && list[i].harq_format() == format) epoch.push_back(list[i++]);
@@ -257,9 +311,9 @@
               "testbench rule does not refuse C S above HARQ_STRIDE");
     env.post(job);
     env.drain(200_000, "C S above HARQ_STRIDE in format 1");
-    env.check(env.harq_mem.bursts.size() == bursts, $sformatf(
-              "%0d HARQ bursts for a job refused by the C S check", env.harq_mem.bursts.size() - bursts
-              ));
+    env.check(
+        env.harq_mem.bursts.size() == bursts, $sformatf(
+        "%0d HARQ bursts for a job refused by the C S check", env.harq_mem.bursts.size() - bursts));
     compand_quiesced_format(2);
     env.post(make_job(wide[1], 3, "format 2, C S within HARQ_STRIDE"));
     env.drain(400_000, "C S within HARQ_STRIDE in format 2");
@@ -271,7 +325,9 @@
     bit [15:0] addr = 16'(hdr("ULN_REG_HARQ_FORMAT"));
     bit [31:0] value;
     bit [31:0] formats[] = '{
-        hdr("ULN_HARQ_FORMAT_6BIT"), hdr("ULN_HARQ_FORMAT_4BIT"), hdr("ULN_HARQ_FORMAT_8BIT")
+        hdr("ULN_HARQ_FORMAT_6BIT"),
+        hdr("ULN_HARQ_FORMAT_4BIT"),
+        hdr("ULN_HARQ_FORMAT_8BIT")
     };
 
     env.reset();
@@ -280,7 +336,11 @@
     $display("CAPABILITY 0x%08h, COMPAND %0d", value, (value & hdr("ULN_CAP_COMPAND")) != 0);
     env.check(((value & hdr("ULN_CAP_COMPAND")) != 0) == env.harq_en, $sformatf(
               "CAPABILITY.COMPAND reads %0d in a build with HARQ_EN %0d",
-              (value & hdr("ULN_CAP_COMPAND")) != 0, env.harq_en));
+              (value & hdr(
+                  "ULN_CAP_COMPAND"
+              )) != 0,
+              env.harq_en
+              ));
     env.check(value == env.capability(), $sformatf(
               "CAPABILITY 0x%08h, 0x%08h expected", value, env.capability()));
     env.check_reset_values("before any write of HARQ_FORMAT");
@@ -291,8 +351,8 @@
       env.expect_addr(addr, formats[i], '1, $sformatf(
                       "HARQ_FORMAT after writing 0x%08h", 32'hFFFF_FFFC | formats[i]));
       env.axil.write(addr, 3);
-      env.expect_addr(addr, formats[i], '1, $sformatf(
-                      "HARQ_FORMAT %0d after writing 3", formats[i]));
+      env.expect_addr(addr, formats[i], '1, $sformatf("HARQ_FORMAT %0d after writing 3", formats[i]
+                      ));
       env.axil.write(addr, '1);
       env.expect_addr(addr, formats[i], '1, $sformatf(
                       "HARQ_FORMAT %0d after writing all ones", formats[i]));
