@@ -43,7 +43,7 @@ include $(sort $(wildcard rtl/*/*.mk dv/*/*.mk dv/unit/*/*.mk syn/*.mk formal/*.
 # first, so that no two runs build the same folder at once, and each run then takes them as made
 # (-o). The case files and vectors that make test, make coverage and the mutant copies share are
 # made under a lock beside it.
-TEST_SHARED = vectors model-cases encode-cases harq-cases numerics-cases compand-cases random-cases $(TB_TPUT_VECTORS)
+TEST_SHARED = vectors model-cases encode-cases harq-cases numerics-cases compand-cases compand-fault-cases random-cases $(TB_TPUT_VECTORS)
 TEST_SHARED_LOCK := $(BUILD)/shared.lock
 TEST_RESULTS := $(BUILD)/results
 

@@ -52,6 +52,7 @@ class uln_tb_tests;
         if (!found) run_reset(name, found);
         if (!found) run_addr(name, found);
         if (!found) run_compand(name, found);
+        if (!found) run_compand_faults(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -74,6 +75,7 @@ class uln_tb_tests;
   `include "uln_tb_tests_reset.svh"
   `include "uln_tb_tests_addr.svh"
   `include "uln_tb_tests_compand.svh"
+  `include "uln_tb_tests_compand_faults.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);
