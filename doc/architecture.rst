@@ -977,7 +977,7 @@ touch one word more than its length needs. In format 1 at Zc 64 the
 four columns take six beats where format 0 takes four. The pass is
 therefore measured in bus beats per block, on the HARQ master, by
 ``make run-tb_compand_beats``. Each case is a BG1 combining block with the
-full buffer of 66 columns.
+full buffer of 66 columns, on a quiet HARQ master.
 
 .. list-table::
    :header-rows: 1
@@ -988,20 +988,29 @@ full buffer of 66 columns.
      - Write beats per block
    * - BG1, Zc 384
      - 0
-     - not yet measured
-     - not yet measured
+     - 396
+     - 396
    * - BG1, Zc 384
      - 1
-     - not yet measured
-     - not yet measured
+     - 330
+     - 330
    * - BG1, Zc 384
      - 2
-     - not yet measured
-     - not yet measured
+     - 198
+     - 198
+   * - BG1, Zc 64
+     - 0
+     - 66
+     - 66
    * - BG1, Zc 64
      - 1
-     - not yet measured
-     - not yet measured
+     - 99
+     - 99
+
+Every figure equals the sum over the block's columns of the words each
+column touches. A first transmission writes as many beats and reads none. In
+format 1 at Zc 384 a 288-byte column touches five words, so the block takes
+330 beats against the 297 that its 19,008 bytes fill.
 
 Fill at the top level
 ~~~~~~~~~~~~~~~~~~~~~

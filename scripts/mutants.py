@@ -44,6 +44,8 @@ FILE_TESTS = {
     "rtl/enc/uln_enc_core.sv": "enc_core_unit_l32",
     "rtl/enc/uln_enc_bank.sv": "enc_core_unit_l32",
     "rtl/enc/uln_enc_steps.sv": "enc_core_unit_l32",
+    "rtl/harq/uln_harq_expand.sv": "compand_unit",
+    "rtl/harq/uln_harq_compress.sv": "compand_unit",
 }
 
 # lint run on every mutant, plus the unit's own lint target where it has one
@@ -327,10 +329,28 @@ def shuf(items, seed):
     return result.stdout.splitlines()
 
 
+def changed_lines(revision):
+    # lines of the work tree added or changed since a revision, from a diff without context
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], capture_output=True, text=True, check=True)
+    changed = set()
+    path = None
+    for line in diff.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            start, _, count = re.search(r"\+(\d+)(,(\d+))?", line).groups()
+            for number in range(int(start), int(start) + (1 if count is None else int(count))):
+                changed.add(f"{path}:{number}")
+    return changed
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = {f"{path}:{number}": kind for path, number, kind in candidates(args.units)}
+    if args.changed_since:
+        changed = changed_lines(args.changed_since)
+        pool = {key: kind for key, kind in pool.items() if key in changed}
     quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     added = []
@@ -363,7 +383,8 @@ def draw(args):
     with open(TABLE, "a") as handle:
         if fresh:
             handle.write(TABLE_FIRST_LINE)
-        handle.write(f"# draw --seed {args.seed} --count {args.count} {' '.join(args.units)}\n")
+        since = f" --changed-since {args.changed_since}" if args.changed_since else ""
+        handle.write(f"# draw --seed {args.seed} --count {args.count}{since} {' '.join(args.units)}\n")
         if fresh:
             handle.write("\t".join(COLUMNS) + "\n")
         for row in added:
@@ -1064,6 +1085,7 @@ def main():
     draw_parser = sub.add_parser("draw", help="append rows drawn with shuf to the table")
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--changed-since", help="draw only lines added or changed since this revision")
     draw_parser.add_argument("units", nargs="*", default=UNITS)
     list_parser = sub.add_parser("candidates", help="print the lines a draw chooses from")
     list_parser.add_argument("units", nargs="*", default=UNITS)

@@ -49,6 +49,7 @@ reports each job in a completion ring. The RTL matches the bit-true model in
 - Both base graphs and every lifting size up to `LANES`, every redundancy version and limited-buffer rate matching.
 - LLR scaling with CSI gain and rate recovery at 64 LLRs per cycle.
 - HARQ combining with read-ahead, saturating add and write-back, overlapped with the fill of the next block. A first transmission skips the read.
+- HARQ soft-buffer companding: HARQ_FORMAT stores the soft buffer as 8-bit values, 6-bit or 4-bit companded codes, each column in whole bytes. The core decodes the uncompressed combined value, and CAPABILITY bit 15 reports the feature.
 - Two layered offset-min-sum decoder cores with a generated schedule, a column scoreboard with write forwarding, early termination, an iteration cap, the CB CRC check and a retry with a second offset. Blocks of one job spread over both cores and return in block order.
 - Encoding with CRC attach, segmentation, rate matching and interleaving.
 - A kill (abort or bus error) flushes its job while later jobs continue.
@@ -107,7 +108,8 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Each core at least 2.5 information bits per clock, largest BG1 block, 8 iterations, early termination off | 2.854 payload bits per clock per core with both cores busy, the same with every job a HARQ first transmission | `make run-tb_throughput`, `make run-tb_throughput_harq` |
 | Model within 0.3 dB of py3gpp at FER 0.1, BPSK on AWGN, BG1 A = 1,352, Zc 64, 8 iterations, reset values of OFFSET_BG1 and OFFSET_BG2, 1,000 blocks per point | model 1.71 dB, py3gpp default decoder 2.60 dB | `make fer` |
 | The same on fast Rayleigh fading with ideal CSI | model 4.57 dB, py3gpp 5.01 dB | `make fer` |
-| Two transmissions of one RV at least as good as one, in the model | never worse, Eb/N0 -2 to 3 dB | `make harq-gain` |
+| Two transmissions of one RV at least as good as one, in the model | never worse in any soft-buffer format, Eb/N0 -2 to 3 dB | `make harq-gain` |
+| At FER 0.1 with two transmissions, the 6-bit buffer within 0.1 dB and the 4-bit buffer within 0.5 dB of the 8-bit one, 1,000 blocks per point | 8-bit -1.065 dB, 6-bit -1.074 dB (-0.009 dB), 4-bit -1.035 dB (+0.030 dB) | `make harq-gain` |
 
 | Sign-off check | Result | Pass criterion | Make target |
 |---|---|---|---|
@@ -137,7 +139,7 @@ known issues below list no missing feature, data corruption or hang.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
 - Filling a bank and running its HARQ pass in series misses the budget of half a block time by 4 cycles at the top level (`make run-tb_fill_harq`). Blocks still reach the cores at the fill interval, because the pass overlaps the next fill.
 - The top without its cores is larger than either core. Combining 64 lanes per beat in the HARQ pass and realigning read data once on the shared R channel would shrink it, and neither is done.
-- The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384.
+- The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384 and in the 6-bit soft-buffer format at every size: a BG1 block at Zc 384 in that format takes 330 beats each way where its bytes fill 297 (`make run-tb_compand_beats`).
 - Blocks with Zc below 64 encode well below 32 coded bits per cycle, because the encoder moves at most Zc bits per cycle.
 - Some two-core and error tests read design state through `dv/tb/uln_tb_design_probe.sv`, because the ports do not show what they check.
 - `uln_fe_cover` keeps its own copy of the job table's held and dispatched flags, built from the slot handshakes, so a change to the table's slot rules must be made in the cover module too.
