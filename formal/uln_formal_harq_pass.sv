@@ -159,6 +159,47 @@ module uln_formal_harq_pass
       end
     end
   end
+
+  // Invariants that make the write-back rules inductive: the lane masks of a stage match its lane
+  // count, a stage-three sum is zero past its lanes, and every entry already meets the rules.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_n && dut.s1_valid) begin
+        assert (dut.s1_lane_valid[lane] == (lane < int'(dut.s1_lanes)));
+      end
+      if (rst_n && dut.s2_valid) begin
+        assert (dut.s2_lane_valid[lane] == (lane < int'(dut.s2_lanes)));
+      end
+      if (rst_n && dut.s3_valid && (lane >= int'(dut.s3_lanes))) begin
+        assert (dut.s3_sum[lane] == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < WRITE_ENTRIES; entry++) begin
+      int width;
+      int lanes;
+      logic [SOFT_W-1:0] wrap;
+      logic [SOFT_W-1:0] mask;
+      logic [LANES*SOFT_W-1:0] column;
+      width  = harq_code_w(dut.entry_format[entry]);
+      lanes  = int'(dut.entry_lanes[entry]);
+      wrap   = SOFT_W'(1) << (width - 1);
+      mask   = SOFT_W'((1 << width) - 1);
+      column = dut.entry_data[entry];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rst_n && dut.entry_valid[entry] && (lane < lanes)) begin
+          assert ((SOFT_W'(column >> (width * lane)) & mask) != wrap);
+        end
+      end
+      for (int bit_index = 0; bit_index < LANES * SOFT_W; bit_index++) begin
+        if (rst_n && dut.entry_valid[entry] && (bit_index >= width * lanes)) begin
+          assert (!column[bit_index]);
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

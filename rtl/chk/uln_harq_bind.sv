@@ -49,6 +49,15 @@ bind uln_harq_combine uln_harq_chk #(
     .combine_h(u_pass.combine_h),
     .combine_x(u_pass.combine_x),
     .combine_sum(u_pass.combine_sum),
+    .stage1_valid(u_pass.s1_valid),
+    .stage1_lane_valid(u_pass.s1_lane_valid),
+    .stage1_lanes(u_pass.s1_lanes),
+    .stage2_lanes(u_pass.s2_lanes),
+    .stage3_valid(u_pass.s3_valid),
+    .stage3_sum(u_pass.s3_sum),
+    .stage3_lanes(u_pass.s3_lanes),
+    .entry_format(u_pass.ctx_format),
+    .entry_column(u_pass.packed_column),
     .kill(kill)
 );
 

@@ -63,6 +63,17 @@ module uln_harq_chk
     input logic [LANES-1:0][SOFT_W-1:0] combine_x,
     input logic [LANES-1:0][SOFT_W-1:0] combine_sum,
 
+    // pass stages and the column written into a write-back entry
+    input logic stage1_valid,
+    input logic [LANES-1:0] stage1_lane_valid,
+    input logic [LANE_COUNT_W-1:0] stage1_lanes,
+    input logic [LANE_COUNT_W-1:0] stage2_lanes,
+    input logic stage3_valid,
+    input logic [LANES-1:0][SOFT_W-1:0] stage3_sum,
+    input logic [LANE_COUNT_W-1:0] stage3_lanes,
+    input logic [HARQ_FMT_W-1:0] entry_format,
+    input logic [LANES*SOFT_W-1:0] entry_column,
+
     input logic [MAX_JOB_SLOTS-1:0] kill
 );
 
@@ -280,6 +291,57 @@ module uln_harq_chk
 
   a_harq_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n) wr_dat_valid |-> !harq_unused_set);
+
+  // lane masks follow the lane counts, and a column entering an entry already meets the
+  // write-back rules
+  logic stage1_mask_wrong;
+  logic stage2_mask_wrong;
+  logic stage3_tail_set;
+  logic entry_wrap;
+  logic entry_unused_set;
+
+  always_comb begin
+    int width;
+    logic [SOFT_W-1:0] wrap;
+    logic [SOFT_W-1:0] mask;
+    stage1_mask_wrong = 1'b0;
+    stage2_mask_wrong = 1'b0;
+    stage3_tail_set   = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage1_mask_wrong = stage1_mask_wrong ||
+          (stage1_lane_valid[lane] != (lane < int'(stage1_lanes)));
+      stage2_mask_wrong = stage2_mask_wrong ||
+          (combine_lane_valid[lane] != (lane < int'(stage2_lanes)));
+      stage3_tail_set = stage3_tail_set ||
+          ((lane >= int'(stage3_lanes)) && (stage3_sum[lane] != '0));
+    end
+    width = harq_code_w(entry_format);
+    wrap = SOFT_W'(1) << (width - 1);
+    mask = SOFT_W'((1 << width) - 1);
+    entry_wrap = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      entry_wrap = entry_wrap || ((lane < int'(stage3_lanes)) &&
+                                  ((SOFT_W'(entry_column >> (width * lane)) & mask) == wrap));
+    end
+    entry_unused_set = 1'b0;
+    for (int bit_index = 0; bit_index < LANES * SOFT_W; bit_index++) begin
+      entry_unused_set = entry_unused_set ||
+          ((bit_index >= width * int'(stage3_lanes)) && entry_column[bit_index]);
+    end
+  end
+
+  a_stage1_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) stage1_valid |-> !stage1_mask_wrong);
+
+  a_stage2_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) combine_valid |-> !stage2_mask_wrong);
+
+  a_stage3_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) stage3_valid |-> !stage3_tail_set);
+
+  a_entry_rules :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage3_valid |-> !entry_wrap && !entry_unused_set);
 
   a_saturating_sum :
   assert property (@(posedge clk) disable iff (!rst_n) combine_valid |-> !sum_wrong);

@@ -45,10 +45,7 @@ module uln_harq_pass
   localparam int unsigned BEAT_SHIFT = $clog2(AXI_BYTES);
   localparam logic signed [SOFT_W-1:0] SOFT_POS_MAX = SOFT_W'(SOFT_MAX);
 
-  // An entry is reserved at issue, because the three stages behind it never stall, and is freed
-  // with the last write-back beat five cycles later for a one-beat column. Five entries keep one
-  // column per cycle.
-  localparam int unsigned ENTRIES = 5;
+  localparam int unsigned ENTRIES = WRITE_ENTRIES;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned ENTRY_COUNT_W = $clog2(ENTRIES + 4);
 

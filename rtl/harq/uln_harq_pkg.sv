@@ -5,6 +5,11 @@ package uln_harq_pkg;
   localparam int unsigned BLOCKS_IN_FLIGHT = 4;
   localparam int unsigned IN_FLIGHT_W = $clog2(BLOCKS_IN_FLIGHT + 1);
 
+  // A write-back entry is reserved at issue, because the three pass stages behind it never stall,
+  // and is freed with the last beat five cycles later for a one-beat column. Five entries keep
+  // one column per cycle.
+  localparam int unsigned WRITE_ENTRIES = 5;
+
   // lane counts up to LANES, and signed codeword offsets
   localparam int unsigned LANE_COUNT_W = ZC_W + 1;
   localparam int unsigned POS_W = N_W + 2;
