@@ -130,30 +130,40 @@ module uln_formal_harq_pass
     end
   end
 
+  // each lane is sliced at a fixed position for each format, so no shifter enters the model
+  function automatic logic [SOFT_W-1:0] wrap_code(input int unsigned width);
+    return SOFT_W'(1) << (width - 1);
+  endfunction
+
+  function automatic int unsigned lane_end(input logic [HARQ_FMT_W-1:0] format,
+                                           input logic [LANE_COUNT_W-1:0] lanes);
+    case (format)
+      HARQ_FMT_6BIT: return 6 * int'(lanes);
+      HARQ_FMT_4BIT: return 4 * int'(lanes);
+      default: return SOFT_W * int'(lanes);
+    endcase
+  endfunction
+
   always_comb begin
-    int width;
-    int beat_start;
-    int lanes;
-    logic [SOFT_W-1:0] wrap;
-    logic [SOFT_W-1:0] mask;
-    logic [SOFT_W-1:0] code;
-    width = harq_code_w(dut.entry_format[dut.data_ptr]);
-    lanes = int'(dut.entry_lanes[dut.data_ptr]);
-    beat_start = int'(wr_beat) * AXI_DATA_W;
-    wrap = SOFT_W'(1) << (width - 1);
-    mask = SOFT_W'((1 << width) - 1);
-    for (int lane = 0; lane < LANES; lane++) begin
-      if ((width * lane >= beat_start) && (width * lane < beat_start + AXI_DATA_W)) begin
-        code = SOFT_W'(harq_wr.dat_data >> (width * lane - beat_start)) & mask;
-      end else begin
-        code = '0;
-      end
-      if (rst_n && harq_wr.dat_valid && (lane < lanes)) begin
-        assert (code != wrap);
+    logic [HARQ_FMT_W-1:0] format;
+    logic [LANE_COUNT_W-1:0] lanes;
+    int unsigned used_bits;
+    format = dut.entry_format[dut.data_ptr];
+    lanes = dut.entry_lanes[dut.data_ptr];
+    used_bits = lane_end(format, lanes);
+    for (int width = 4; width <= SOFT_W; width += 2) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rst_n && harq_wr.dat_valid && (harq_code_w(
+                format
+            ) == width) && (LANE_COUNT_W'(lane) < lanes) &&
+                (int'(wr_beat) == (width * lane) / AXI_DATA_W)) begin
+          assert ((harq_wr.dat_data[(width*lane)%AXI_DATA_W+:SOFT_W] & SOFT_W'((1 << width) - 1)) !=
+                  wrap_code(width));
+        end
       end
     end
     for (int bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
-      if (rst_n && harq_wr.dat_valid && (beat_start + bit_index >= width * lanes) &&
+      if (rst_n && harq_wr.dat_valid && (int'(wr_beat) * AXI_DATA_W + bit_index >= used_bits) &&
           (bit_index < 8 * int'(harq_wr.dat_count))) begin
         assert (!harq_wr.dat_data[bit_index]);
       end
@@ -178,23 +188,21 @@ module uln_formal_harq_pass
 
   always_comb begin
     for (int entry = 0; entry < WRITE_ENTRIES; entry++) begin
-      int width;
-      int lanes;
-      logic [SOFT_W-1:0] wrap;
-      logic [SOFT_W-1:0] mask;
-      logic [LANES*SOFT_W-1:0] column;
-      width  = harq_code_w(dut.entry_format[entry]);
-      lanes  = int'(dut.entry_lanes[entry]);
-      wrap   = SOFT_W'(1) << (width - 1);
-      mask   = SOFT_W'((1 << width) - 1);
-      column = dut.entry_data[entry];
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (rst_n && dut.entry_valid[entry] && (lane < lanes)) begin
-          assert ((SOFT_W'(column >> (width * lane)) & mask) != wrap);
+      logic [LANES*SOFT_W+SOFT_W-1:0] column;
+      int unsigned used_bits;
+      column = {{SOFT_W{1'b0}}, dut.entry_data[entry]};
+      used_bits = lane_end(dut.entry_format[entry], dut.entry_lanes[entry]);
+      for (int width = 4; width <= SOFT_W; width += 2) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (rst_n && dut.entry_valid[entry] && (harq_code_w(
+                  dut.entry_format[entry]
+              ) == width) && (LANE_COUNT_W'(lane) < dut.entry_lanes[entry])) begin
+            assert ((column[width*lane+:SOFT_W] & SOFT_W'((1 << width) - 1)) != wrap_code(width));
+          end
         end
       end
       for (int bit_index = 0; bit_index < LANES * SOFT_W; bit_index++) begin
-        if (rst_n && dut.entry_valid[entry] && (bit_index >= width * lanes)) begin
+        if (rst_n && dut.entry_valid[entry] && (bit_index >= used_bits)) begin
           assert (!column[bit_index]);
         end
       end
