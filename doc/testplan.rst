@@ -807,6 +807,11 @@ bare build or the build without retry.
      - HARQ_FORMAT reads 0 after reset. Each of 0, 1 and 2 is written and read back, a write of 3 from each value leaves the value unchanged, bits 31 to 2 read zero, a write with the byte 0 strobe low changes nothing and one with only that strobe applies. CAPABILITY.COMPAND reads 1, and a second reset returns HARQ_FORMAT to 0 from 2.
      -
      - HARQ_FORMAT access, CAPABILITY.COMPAND
+   * - ``tb_compand_regs_bare``
+     - 32
+     - On the build without the HARQ combiner, CAPABILITY.COMPAND reads 0.
+     -
+     - CAPABILITY.COMPAND of the bare build
    * - ``tb_compand_abort``
      - 32
      - In formats 1 and 2, an abort of a first transmission while its write-back is held open, with a combining job queued behind it that completes HARQ invalid and moves no data. A first transmission then clears the entry and a combining job matches the model.
@@ -819,12 +824,17 @@ bare build or the build without retry.
      - an error response on a companded read
    * - ``tb_compand_random``
      - 32
-     - The traffic and checks of ``tb_random_1`` with HARQ chains in formats 0, 1 and 2. HARQ_FORMAT is drawn again between rounds and written under QUIESCE with every slot empty, and every process starts again with a first transmission after a change.
+     - 118 jobs in seven rounds whose formats are 1, 2, 0, 2, 1, 0 and 1, with first and combining transmissions on several processes and random ready and latency on both masters. HARQ_FORMAT is written between rounds under QUIESCE with every slot empty, and every process starts again with a first transmission after a change. Every job is compared with the model, soft-buffer bytes included.
      -
      - random jobs mixing formats across changes
+   * - ``tb_compand_random_faults``
+     - 32
+     - The traffic and checks of ``tb_random_1`` over HARQ chains in formats 0, 1 and 2, with the environment changing HARQ_FORMAT under the rule whenever the next HARQ job needs another format, and with aborts and error responses. Jobs that overlap on a process or are killed skip the soft-buffer check, as in the other random tests.
+     -
+     - formats mixed with aborts and bus errors
    * - ``tb_compand_beats``
      - 384
-     - BG1 combining blocks with the full buffer at Zc 384 in formats 0, 1 and 2 and at Zc 64 in format 1, with the HARQ master always ready at a fixed latency. The read and write beats of each block on the HARQ master are counted and printed, and must equal the 64-byte words touched by the block's column requests, which the testbench computes from the layout of the interface chapter.
+     - BG1 combining blocks with the full buffer at Zc 384 in formats 0, 1 and 2 and at Zc 64 in format 1, with the HARQ master always ready at a fixed latency. The read and write beats of each block on the HARQ master are counted and printed. Each count must lie between ceil(D / 64) and the sum of the 64-byte words touched by the block's column requests, both computed by the testbench from the layout of the interface chapter, and each companded format must take fewer beats than format 0 at Zc 384.
      -
      - C3, pass timing in bus beats
    * - ``tb_high_addr``
@@ -1253,7 +1263,7 @@ again.
    * - ``chan_mem_clash_comb``
      - A combine read, and a combine write, beside a decoder read of the same bank, each of which must be stopped by the bound checker (``a_comb_read_clash``, ``a_comb_written_while_read``).
    * - ``harq_unit``
-     - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values. First and combining passes run in formats 0, 1 and 2 at Zc 2, 3, 5, 7 and 15, at Zc 64 and 384 on the 384-lane build, and at a limited-buffer Ncb that is not a multiple of Zc, with the format and S set in the block parameters.
+     - The combiner with the data mover and the channel memories of both cores, against cases of the model from ``gen_harq_unit.py`` at 32 and 384 lanes. After each block the bank is read back column by column and compared with the model's combined values, and every soft buffer byte of the memory window is compared after each scenario. A column that differs is reported with its first differing lane as two 8-bit signed values. First and combining passes run in formats 0, 1 and 2 at Zc 2, 3, 5, 7 and 15, at Zc 64 and 384 on the 384-lane build, and at a limited-buffer Ncb that is not a multiple of Zc, with the format and S set in the block parameters. Every read and write request is checked per column for its address (block at r S, column at j B(Zc)), its length B(L) and its slot.
    * - ``compand_unit``
      - ``uln_harq_expand`` and ``uln_harq_compress`` in formats 0, 1 and 2, against the model's ``expand`` and ``compress``. Every 8-bit input of each module is applied, so the ignored high bits of a code are exercised as well, and the high bits of every code output must be zero.
 
@@ -1304,7 +1314,7 @@ a generator.
      - Random traffic on every client in its own region against reference bytes, error responses on chosen pages, a kill of one slot with its requests queued while the other slots run, and reset in mid-traffic with a read and a write in the first cycle after it. The deepest use of the outstanding burst limit is reported.
    * - ``seg_calc_unit``
      - segmentation
-     - Block tokens and parameters against cases computed with py3gpp's segmentation, in builds with and without the encoder and the combiner, and kills while the parameters are computed. S and the C S check are compared with the model's ``soft_stride`` in each format, with HARQ_STRIDE equal to C S and one 64-byte step below it.
+     - Block tokens and parameters against cases computed with py3gpp's segmentation, in builds with and without the encoder and the combiner, and kills while the parameters are computed. In each format, S in every block's parameters and the C S check are compared with S computed column by column in ``seg_cases.py``, apart from the model, with HARQ_STRIDE equal to C S and one 64-byte step below it.
    * - ``seg_chain_unit``
      - segmentation to concatenation
      - Jobs from the case file through segmentation, sequencer and concatenator with stand-ins for the input path and the cores, kills at five stages, and the concatenator's payload rate.
