@@ -125,15 +125,21 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 
 ## Release
 
-This tree is release 1.0 (VERSION reads 0x00010000). It has every feature
-listed above. `make synth` measured this RTL, and `make pnr` its decoder
-core, whose RTL has not changed since that layout. The `make pnr-gate` and
-`make pnr-gate-synth` runs passed on the netlists of that layout. The test,
-proof, coverage and mutant figures come from the `.ci/run` in the table. The
-known issues below list no missing feature, data corruption or hang.
+Release 1.0 (VERSION reads 0x00010000) had every feature listed above but
+HARQ soft-buffer companding, which was added after it and changes the HARQ
+combiner, the register file and the segmentation unit. `make synth` measured
+the release 1.0 RTL and has not been run on the companding RTL. `make pnr`
+measured the decoder core of release 1.0. The core's own files have not
+changed since, but the block parameters at its ports now carry the soft-buffer
+format and S, which the core does not use, and the layout has not been run
+again. The `make pnr-gate` and `make pnr-gate-synth` runs passed on the
+netlists of that layout. The test, proof, coverage and mutant figures come from the
+`.ci/run` in the table. The known issues below list no data corruption or
+hang.
 
 ## Known issues
 
+- `make synth` of the 384-lane build has not been run on the companding RTL, so the synthesis figures above are those of release 1.0 and the 450 MHz timing of the companded HARQ pass and the format-dependent S computation is not yet measured.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
 - The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
