@@ -770,7 +770,7 @@ bare build or the build without retry.
    * - ``tb_compand_combine``
      - 32
      - In each of formats 0, 1 and 2, first transmissions followed by combining transmissions on several processes, one RV twice and RV 0 then RV 2, with random ready and latency on both masters.
-     - ``c_first_8bit``, ``c_first_6bit``, ``c_first_4bit``, ``c_combining_8bit``, ``c_combining_6bit``, ``c_combining_4bit``
+     - ``g_format[0..2].c_format_first``, ``g_format[0..2].c_format_combined``, ``c_harq_block_6bit``, ``c_harq_block_4bit``
      - first and combining transmissions in each format
    * - ``tb_compand_third``
      - 32
@@ -800,7 +800,7 @@ bare build or the build without retry.
    * - ``tb_compand_format_change``
      - 32
      - HARQ_FORMAT is changed from 0 to 1, 1 to 2, 2 to 0 and 0 to 2 under QUIESCE with every slot empty. After each change the processes used before start again with a first transmission, followed by a combining transmission in the new format. With HARQ_STRIDE between C S of format 2 and C S of format 1, the same job completes with a descriptor error and no HARQ burst in format 1 and decodes in format 2.
-     - ``c_harq_format_change``, ``c_rule_harq_stride_compand``
+     - ``c_harq_format_change``, ``c_rule_harq_stride_6bit``, ``c_rule_harq_stride_4bit``
      - C1, a format change under the software rule, the C S check with the sampled format
    * - ``tb_compand_regs``
      - 32
@@ -1582,9 +1582,11 @@ elaboration when a master uses a higher ID.
        HARQ stride, G not a multiple of Qm times layers, E range per block,
        E range of the larger blocks
    * -
-     - ``c_rule_harq_stride_compand``, ``c_harq_format_change``
-     - the HARQ stride check failing in format 1 or 2, a HARQ job sampling
-       a format other than that of the HARQ job dispatched before it
+     - ``c_rule_harq_stride_6bit``, ``c_rule_harq_stride_4bit``,
+       ``c_harq_format_change``, ``c_harq_block_6bit``, ``c_harq_block_4bit``
+     - the HARQ stride check failing in format 1 and in format 2, the
+       HARQ_FORMAT value seen by the segmentation unit changing, blocks
+       handed out in format 1 and in format 2
    * -
      - ``c_kill_calc``, ``c_kill_emit``
      - a kill during the calculation and while blocks are handed out
@@ -1609,12 +1611,12 @@ elaboration when a master uses a higher ID.
      - ``c_kill_pass``, ``c_kill_writeback``
      - a kill during a pass, a kill with write-back entries in flight
    * -
-     - ``c_first_8bit``, ``c_first_6bit``, ``c_first_4bit``,
-       ``c_combining_8bit``, ``c_combining_6bit``, ``c_combining_4bit``
-     - a pass of a first transmission and of a combination in each format
+     - ``g_format[f].c_format_first``, ``g_format[f].c_format_combined``
+     - a pass of a first transmission and of a combination in format f,
+       for f = 0, 1 and 2
    * -
      - ``c_unused_code_read``
-     - a gathered lane holding the unused pattern in format 1 or 2
+     - an expanded lane holding the unused pattern in format 1 or 2
    * - ``uln_core_cover``, ``uln_dec_core``
      - ``c_stop_first_sweep``, ``c_stop_later_sweep``, ``c_retry``
      - early termination in the first sweep and later, a retry attempt

@@ -10,6 +10,8 @@ TB_COMPAND_TESTS := compand_combine compand_third compand_midbuffer compand_fill
 	compand_unused compand_format_change compand_regs
 
 TESTS += $(addprefix tb_,$(TB_COMPAND_TESTS)) tb_compand_regs_bare
+COV_SMALL_TESTS += $(addprefix tb_,$(TB_COMPAND_TESTS))
+COV_BARE_TESTS += tb_compand_regs_bare
 
 .PHONY: $(addprefix run-tb_,$(TB_COMPAND_TESTS)) run-tb_compand_regs_bare
 

@@ -265,7 +265,8 @@
   // Format changes under QUIESCE, both ways, each followed by a first and a combining transmission
   // on the processes used before. The bytes an earlier format left past D must stay as they were.
   // Then one job in format 1 and in format 2 with HARQ_STRIDE between their C S, so the C S check
-  // must use the format sampled at dispatch.
+  // must use the format sampled at dispatch, and the format 2 job again with HARQ_STRIDE below
+  // its C S.
   task automatic test_compand_format_change();
     uln_tb_vec list[$];
     uln_tb_vec wide[$];
@@ -317,6 +318,18 @@
     compand_quiesced_format(2);
     env.post(make_job(wide[1], 3, "format 2, C S within HARQ_STRIDE"));
     env.drain(400_000, "C S within HARQ_STRIDE in format 2");
+
+    // one 64-byte step below C S in format 2
+    env.setup_harq(env.harq_base, 960);
+    bursts = env.harq_mem.bursts.size();
+    job = make_job(wide[1], 3, "format 2, C S above HARQ_STRIDE");
+    env.check(env.build_status(job) == int'(hdr("ULN_ST_DESC_ERROR")),
+              "testbench rule does not refuse C S above HARQ_STRIDE in format 2");
+    env.post(job);
+    env.drain(200_000, "C S above HARQ_STRIDE in format 2");
+    env.check(
+        env.harq_mem.bursts.size() == bursts, $sformatf(
+        "%0d HARQ bursts for a job refused by the C S check", env.harq_mem.bursts.size() - bursts));
     harq_table('{}, "after the format changes");
   endtask
 
