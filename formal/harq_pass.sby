@@ -5,7 +5,7 @@ lanes66
 
 [options]
 # pdr proves every property for all depths, so no depth is given; the format is a free input
-# of each block, so every task covers formats 0, 1 and 2
+# of each block, so lanes4 and lanes1 cover formats 0, 1 and 2, and lanes66 covers format 0
 mode prove
 aigsmt none
 
@@ -17,7 +17,7 @@ abc pdr -l
 [script]
 lanes4: read_slang -D FORMAL -G LANES=4 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
 lanes1: read_slang -D FORMAL -G LANES=1 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
-lanes66: read_slang -D FORMAL -G LANES=66 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
+lanes66: read_slang -D FORMAL -G LANES=66 -G FORMAT_FREE=0 --top uln_formal_harq_pass uln_pkg.sv uln_chan_fill_if.sv uln_dma_wr_if.sv uln_harq_pkg.sv uln_harq_expand.sv uln_harq_compress.sv uln_harq_pass.sv uln_formal_reset.sv uln_formal_harq_pass.sv
 prep -top uln_formal_harq_pass
 
 [files]

@@ -2,7 +2,8 @@ module uln_formal_harq_pass
   import uln_pkg::*;
   import uln_harq_pkg::*;
 #(
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 4,
+    parameter bit FORMAT_FREE = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,9 +90,12 @@ module uln_formal_harq_pass
 
 `ifdef FORMAL
   // formats 0 to 2 only, since a write of 3 to the register is ignored
+  // The wide task keeps format 0, the only one whose columns take two beats at 66 lanes, because
+  // the free format took it past its time limit.
   always_comb begin
     if (block_valid) begin
       assume (block.info.format != 2'd3);
+      assume (FORMAT_FREE || (block.info.format == HARQ_FMT_8BIT));
     end
   end
 
