@@ -69,28 +69,42 @@ each proof's run time only. Sizes not listed are the module defaults.
      - proved in 5 s
      - ``a_soft_range`` in ``formal/uln_formal_rr_accum_chk.sv``, bound
        by ``rtl/chk/uln_rr_accum_bind.sv``
-   * - A HARQ combine of stored value h and received value x gives
-       sat(h + x, 127) in every lane that is neither filler nor outside the
-       column
+   * - A HARQ combine of expanded stored value h and received value x
+       gives sat(h + x, 127) in every lane that is neither filler nor
+       outside the column, in formats 0, 1 and 2
      - ``uln_harq_pass``, proof ``formal_harq_pass``
-     - LANES 4 and 1
+     - LANES 4 and 1, format free per block
      - abc pdr
      - unbounded
-     - proved in 17 s
+     - proved in 56 s and 47 s
      - ``a_saturating_sum`` in ``rtl/chk/uln_harq_chk.sv``
-   * - No bank write and no HARQ write-back byte carries the code -128
+   * - No bank write carries the code -128, no HARQ write-back lane carries
+       the code -2^(W-1) of the block's format (the byte -128 in format 0),
+       and the unused high bits of a column's last byte are written as zero
      - as above
      - as above
      - abc pdr
      - unbounded
      - proved with the row above
-     - ``a_bank_range`` and ``a_harq_range`` in the same file
-   * - Both HARQ rows above, with two beats of stored bytes per column
-     - ``uln_harq_pass``, proof ``formal_harq_pass_beats``
-     - LANES 66
+     - ``a_bank_range``, ``a_harq_range`` and ``a_harq_unused_zero`` in the
+       same file
+   * - The lane masks of the pass stages match their column's lane count,
+       sums past the last lane are zero, and every write-back entry meets
+       the two rows above
+     - as above
+     - as above
      - abc pdr
      - unbounded
-     - proved in 147 s
+     - proved with the rows above
+     - ``a_stage1_lanes``, ``a_stage2_lanes``, ``a_stage3_tail`` and
+       ``a_entry_rules`` in the same file, where ``a_entry_rules`` checks each
+       entry as it is written, while the proof checks every valid entry
+   * - The HARQ rows above, with two beats of stored bytes per column
+     - ``uln_harq_pass``, proof ``formal_harq_pass_beats``
+     - LANES 66, format 0
+     - abc pdr
+     - unbounded
+     - proved in 1,993 s
      - as above
    * - An input byte of -128 is read with magnitude 127, every other byte
        with its own magnitude
@@ -250,8 +264,15 @@ stage with sat(h + x, 127) computed at full width from that stage's own
 operands, so it proves the saturation and not the choice of operands (h = 0
 on a first transmission, x = 0 in a column not written). The ``harq_unit``
 test compares the combined values with the model. From 65 lanes a column
-takes two beats of stored bytes, which ``formal_harq_pass_beats`` covers. It
-runs under the ``formal`` target only because it takes 147 s.
+takes two beats of stored bytes in format 0, which ``formal_harq_pass_beats``
+covers. That task keeps format 0, because 66 lanes of 6-bit or 4-bit codes
+fill one beat and a free format took it past 30 minutes. Even so it takes
+about half an hour of processor time, so its limit is twice the long limit
+of the other proofs. Two-beat
+columns in formats 1 and 2 (from 86 and 129 lanes) are therefore covered by
+simulation only, in ``harq_unit`` at Zc 64 and 384 and in the top-level
+companding tests. The task runs under the ``formal`` target only because of
+its run time.
 
 The scaling harness leaves the LLR and CSI bytes, the block context and the
 output ready free. It keeps its own copy of three stages, each loaded on the
@@ -313,7 +334,9 @@ fault again. ``formal_fe_cons`` fails when SEQ keeps its value at a copy, and
 RETRY set as a HARQ job in a build without retry. No make target repeats
 these runs. ``formal_harq_pass`` fails on a plain 8-bit add in place of the
 saturating combine, and on ``sat_add_soft`` clamping negative sums at
--128 instead of -127. ``formal_llr_scale`` fails with a trace on -128 read
+-128 instead of -127. With the formats, its LANES 4 task also fails with
+no saturation in the combine, with a lane mask one lane too long, and with
+an unused high bit set in a column's last byte. ``formal_llr_scale`` fails with a trace on -128 read
 as magnitude 0. On a clip that lets 32 through and on a negative LLR built
 from a magnitude with its top bit set, it ends as a failed induction at
 depth 4 and fails with a trace at depth 8.

@@ -69,6 +69,9 @@ FORMAL_LIMIT_harq_lock := $(FORMAL_LONG_LIMIT)
 # on models that differed only in the names of harness nets, so their tests get the long limit too
 FORMAL_LIMIT_fe_slot := $(FORMAL_LONG_LIMIT)
 FORMAL_LIMIT_fe_handoff := $(FORMAL_LONG_LIMIT)
+# pdr on the 66-lane pass with its expansion, compression and five write-back entries passed in
+# 1,993 s of wall-clock time alone, at the edge of the long limit, so it gets twice that
+FORMAL_LIMIT_harq_pass_beats := 3600
 
 TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 
