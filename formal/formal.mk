@@ -72,6 +72,9 @@ FORMAL_LIMIT_fe_handoff := $(FORMAL_LONG_LIMIT)
 # pdr on the 66-lane pass with its expansion, compression and five write-back entries passed in
 # 1,993 s of wall-clock time alone, at the edge of the long limit, so it gets twice that
 FORMAL_LIMIT_harq_pass_beats := 3600
+# pdr on the refusal checks of the lock model took 33 s and 41 s alone, and ran past the long limit
+# in a run of .ci/run on six loaded processors, so it gets twice that too
+FORMAL_LIMIT_harq_lock_refused := 3600
 
 TESTS += $(addprefix formal_,$(FORMAL_TESTS))
 

@@ -159,7 +159,11 @@ hang.
 - A wrong-sign channel value above 31 minus the offset in a degree-one parity column is never corrected, so such a block runs to the iteration cap even when its CRC passes.
 - The model is 0.47 dB worse than py3gpp's normalized min-sum at FER 0.1 on Rayleigh fading with CSI, about 0.15 dB of it from the CSI rule, which ignores fades below 1. No make target runs this comparison (`python3 -m dv.model.fer fer --algorithm "Normalized min-sum"`).
 - The input path loses 13 to 15 percent of its rate at Zc 384 to column splits (`make run-rr_unit`) and moves only 2 LLRs per cycle at Zc 2.
-- No mutant row plants a fault in `uln_harq_combine.sv`, `uln_harq_region.sv`, the completion, coalescing, queue arbiter and ring fetch units of the front end, `uln_enc_bank.sv`, `uln_enc_pack.sv`, `uln_rm_interleave.sv`, `uln_done_arb.sv`, `uln_blk_split.sv` or `uln_cb_writer.sv`.
+- No mutant row plants a fault in `uln_harq_combine.sv`, `uln_harq_region.sv`, `uln_harq_expand.sv`, the completion, coalescing, queue arbiter and ring fetch units of the front end, `uln_enc_bank.sv`, `uln_enc_pack.sv`, `uln_rm_interleave.sv`, `uln_done_arb.sv`, `uln_blk_split.sv` or `uln_cb_writer.sv`.
 - The reach check of `tb_random_order` (at least one job aborted, one failed by a bus error and one refused as HARQ invalid) depends on the seed: seeds 5623 and 6803 of the same run meet none of its planned bus errors, because every job that carried an error rule was aborted or refused first. Both runs matched the model on every job. The committed seed meets it.
 - New seeds of the random top-level tests reshuffle the same model job set (the stress cases' fixed model seed), so they do not draw new block parameters or LLRs.
 - Only `tb_high_addr` checks that every burst of the data master lies inside a placed buffer. Elsewhere a data read at a wrong address shows only as a data mismatch.
+- `formal_harq_pass_beats`, the 66-lane proof of columns that take two beats, keeps format 0, because 66 lanes of 6-bit or 4-bit codes fill one beat and a free format took it past 30 minutes. It still passed only after 1,993 s alone (`make run-formal_harq_pass_beats`), so its processor-time limit is 60 minutes instead of the 30 of the other long proofs, and it sets the length of `make formal`. Two-beat columns in the companded formats are checked in simulation only (`harq_unit`, the top-level companding tests).
+- The bound checker's `a_entry_rules` checks each write-back entry of the HARQ pass as it is written, while `formal_harq_pass` proves the rule for every valid entry in every cycle.
+- Nothing in the block detects a combining job whose soft buffer was written in another HARQ_FORMAT. The interface specification makes the change rule software's, and `tb_compand_format_change` tests only changes made under it.
+- The testbench's HARQ_FORMAT change waits until no HARQ job is pending, so a test that posts a descriptor without advancing PROD and then needs another format fails on its timeout instead of going on.
