@@ -117,11 +117,11 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Layout of one core at 13 lanes, WC and BC | passes. 58,710 standard cells (49,138 from synthesis) and 19 macros, every one of 56,572 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +655.3 ps (WC) and +910.4 ps (BC), worst hold slack +39.3 ps (WC) and +14.8 ps (BC), no negative total at either corner, worst output setup slack +749.1 ps at WC, reset tree of 12 buffers, 1 h 16 min of flow with detailed routing at 18.9 GB | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
-| Line and branch coverage of the RTL, cover points | lines 97.3 % (1,199 of 1,232), branches 97.9 % (1,758 of 1,796), every unit at least 96.1 %, 143 of 143 cover points, 139 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
-| Mutants (deliberate test bugs), 49 rows | 47 killed, each taken from its kill record of this tree, M23 and M39 proved equivalent by eqy (stored proofs) and waived | all killed, at most two waived | `make mutants` |
-| SymbiYosys proofs | 25 tasks of 20 proofs pass | all pass | `make formal` |
-| Unit, model and top-level tests, proofs counted under `make formal` | 170 passed, none failed, none known failing (the 139 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
-| CI on a clean clone with an empty HOME and no standard input | passes on 2 processors (`taskset -c 0,1`) in 39 min 41 s, 4,477 s user and 240 s system time, with all 47 killed mutant rows taken from their records | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| Line and branch coverage of the RTL, cover points | lines 97.1 % (1,241 of 1,278), branches 97.9 % (1,791 of 1,830), every unit at least 96.0 %, 151 of 151 cover points, 153 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
+| Mutants (deliberate test bugs), 62 rows | 60 killed, all run in that `.ci/run` (the 14 rows M53 to M66 of the companding draw among them), M23 and M39 proved equivalent by eqy (stored proofs) and waived; `kills.tsv` holds the kill records of that run | all killed, at most two waived | `make mutants` |
+| SymbiYosys proofs | 25 tasks of 20 proofs pass, the longest `formal_harq_pass_beats` in 1,573 s | all pass | `make formal` |
+| Unit, model and top-level tests, proofs counted under `make formal` | 186 passed, none failed, none known failing (the 153 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
+| CI on a clean clone with an empty HOME and no standard input | passes on 8 processors in 27 min 40 s, 8,652 s user and 671 s system time, on the tree of this table before its README figures; not run on 2 processors since companding was added | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
 ## Release
 
@@ -139,6 +139,7 @@ hang.
 
 ## Known issues
 
+- `.ci/run` has not been run on 2 processors since companding was added. The 66-lane HARQ pass proof alone now takes about half an hour of one processor, so a 2-processor run will be longer than the 39 min 41 s measured for release 1.0.
 - `make synth` of the 384-lane build has not been run on the companding RTL, so the synthesis figures above are those of release 1.0 and the 450 MHz timing of the companded HARQ pass and the format-dependent S computation is not yet measured.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
@@ -152,7 +153,7 @@ hang.
 - The random initial state and the decode of encoder output have no cover point, because no port or bound checker sees them.
 - Verilator 5.052 gives package functions (such as the saturating adders) no coverage points and counts a bare `return` arm after its statement, so the functions are not measured and those arms are excluded.
 - A mutant row reruns in CI whenever its kill record does not match, because the record is keyed by every file its build reads (every makefile included) and by the tool and package versions. `kills.tsv` is renewed by `make mutants` and committed with the change.
-- The run time of `formal_harq_lock_refused` varies with the order pdr meets the flip-flops, from 19 s to 1,035 s of wall-clock time in runs of `make formal`, against a limit of 30 minutes of processor time.
+- The run time of `formal_harq_lock_refused` varies with the load on the machine, because pdr's anytime schedule restarts on time budgets: 19 s to 1,035 s in earlier runs of `make formal`, 33 s and 41 s alone, and past its former limit of 30 minutes of processor time in one `.ci/run` on six loaded processors. Its limit is now 60 minutes, and a run may still exceed it. Plain pdr without the anytime schedule, which would give the same run time on every machine, did not get past frame 6 in four minutes.
 - The issue checker's channel read latency (`CHAN_LATENCY` of `uln_core_issue_chk`) is set by hand to the 2 that `uln_dec_core` gives the channel memory, because the bind cannot see that value.
 - Without a stored proof the eqy runs of M23 and M39 take about 30 and 70 minutes (`make mutants`, recorded in `dv/mutants/proofs.tsv`), so a change to any file of their hierarchy lengthens CI by that much.
 - CI elaborates the 32-lane build only, because the 384-lane run (`make elab ELAB_LANES=384`) takes over a quarter of an hour.
