@@ -53,6 +53,8 @@ class uln_tb_tests;
         if (!found) run_addr(name, found);
         if (!found) run_compand(name, found);
         if (!found) run_compand_faults(name, found);
+        if (!found) run_kill_order(name, found);
+        if (!found) run_abort_error(name, found);
         if (!found) env.fail($sformatf("no test named %s", name));
       end
     endcase
@@ -76,6 +78,8 @@ class uln_tb_tests;
   `include "uln_tb_tests_addr.svh"
   `include "uln_tb_tests_compand.svh"
   `include "uln_tb_tests_compand_faults.svh"
+  `include "uln_tb_tests_kill_order.svh"
+  `include "uln_tb_tests_abort_error.svh"
 
   // vectors
   function void vectors(string path, ref uln_tb_vec list[$]);
