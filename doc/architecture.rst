@@ -524,6 +524,49 @@ inverse rotation into the result buffer and checks the CB CRC on the way. A
 block whose CRC fails is decoded again from the unchanged channel bank with
 the retry offset when retry is enabled.
 
+``uln_core_top`` is the core with flat ports, the block that ``make synth``
+and ``make pnr`` take alone and that the gate-level tests drive. Its block
+parameters (``start_params``) are the ``uln_blk_params_t`` of ``uln_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Rule
+   * - ``clk``, ``rst_n``
+     - in
+     - one clock, synchronous reset
+   * - ``start_valid``, ``start_ready``
+     - in, out
+     - a block starts in a cycle with both high, with ``start_bank``,
+       ``start_slot``, ``start_params``, ``start_top_col`` and
+       ``start_written`` of that cycle
+   * - ``bank_release``, ``bank_release_id``
+     - out
+     - a one-cycle pulse for each started block, when its channel bank may be
+       filled again
+   * - ``res_valid``, ``res_slot``, ``res_block``, ``res_status``
+     - out
+     - held until a cycle with ``res_done`` high
+   * - ``res_done``
+     - in
+     - takes the result in a cycle with ``res_valid`` high
+   * - ``res_rd_en``, ``res_rd_col``, ``res_rd_data``
+     - in, in, out
+     - ``res_rd_data`` holds the hard decisions of that information column in
+       the next cycle. Bits at filler positions (K' to K - 1) are undefined.
+   * - ``kill``
+     - in
+     - one level per slot. A block of a killed slot stops at the next layer
+       boundary and returns with the dropped flag of ``res_status``.
+   * - ``fill_*``, ``comb_*``
+     - in, out
+     - channel-bank load ports of the input path and the HARQ combiner. A
+       write is taken at the edge. Read data follows one cycle after a read
+       with the port's core select (``fill_core``, ``comb_core``) set, and is
+       zero otherwise.
+
 Synthesis and layout
 --------------------
 
@@ -564,7 +607,9 @@ straight from a flop. ``uln_ram_1r1w`` with ``WR_REG`` set takes the write
 enable and address a cycle ahead of the data and holds them in flops (the
 enable and the row selects reset). The core presents them from the update
 stage's next valid and tag and the termination unit's next stop value, so
-the write lands in the same cycle as it would without the registers. The
+the write lands in the same cycle as it would without the registers. ``uln_ram_1rw`` is a single-port RAM. A
+read (``en`` high, ``we`` low) returns the addressed word after the next edge,
+and ``rd_data`` keeps its value during a write and while ``en`` is low. The
 channel bank is read every cycle for the entry queued behind the
 candidate, with its enable in a flop of its own, and the bank output register
 takes the word only when that entry becomes the candidate (``rd_take``), so

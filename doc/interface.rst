@@ -141,8 +141,11 @@ first cycle with ``rst_n`` high the register file accepts accesses and
 returns reset values. No job state survives a reset, and nothing the block
 does depends on memory contents from before a job is fetched.
 
-The AXI4-Lite ready and valid outputs are gated by ``rst_n`` without a
-register between, so they are low from the first reset cycle. ``rst_n`` must
+The AXI4-Lite ready and valid outputs, the ``arvalid``, ``rready``,
+``awvalid``, ``wvalid`` and ``bready`` outputs of both masters, and ``irq``
+are gated by ``rst_n`` without a register between, so they are low from the
+first reset cycle. ``irq`` can pulse for less than a cycle when ``rst_n``
+falls in the cycle in which the interrupt state rises. ``rst_n`` must
 therefore be driven by the last flop of a reset synchronizer clocked by
 ``clk``, with at most 200 ps from that flop's clock edge to the ``rst_n``
 port at the slow corner. ``syn/constraint.sdc`` times the port with that
@@ -487,7 +490,8 @@ weighted round robin counted in descriptors. The pointer stays on a queue
 for up to its weight in consecutive fetches (a weight of 0 counts as 1) and
 then moves to the next weighted queue in ascending order that has a
 descriptor waiting. Only weighted grants count toward a queue's run, and the
-count carries across a change of ARB_WEIGHT.
+count carries across a change of ARB_WEIGHT. After reset the pointer is on
+queue 0 with a run of zero grants.
 
 ARB_MODE may be written at any time and applies to the grants after the
 write takes effect. The pointer and the count of its run are kept across the
@@ -703,6 +707,9 @@ Ncb can only fall to K - 2 Zc or below through LBRM. The rule keeps the
 whole filler range, which ends at circular-buffer position K - 2 Zc, inside
 the buffer, so at least one parity position follows it. Encode jobs are
 checked by the same rules and get the same block parameters as decode jobs.
+The feature check and the C S check read the HARQ and RETRY bits of an
+encode job as they read a decode job's. An encode job is otherwise no HARQ
+job.
 
 Completion ring
 ---------------
@@ -758,8 +765,11 @@ CPL_CONS. A write at any other time is undefined.
      - zero
 
 For a job that did not decode (descriptor error, unsupported, HARQ invalid,
-aborted, bus error) BLOCKS is C where it could be computed and 0 otherwise,
-and BLOCKS_FAILED, TB_CRC_OK, ITER_MAX and ITER_TOTAL are zero.
+aborted, bus error) BLOCKS_FAILED, TB_CRC_OK, ITER_MAX and ITER_TOTAL are
+zero. BLOCKS is C for a job that was dispatched and passed the OPCODE and
+feature checks and the TBS check, and 0 otherwise, so also for a job that
+completes without dispatch (aborted before it was fetched, killed while
+waiting for its process, HARQ invalid).
 
 .. list-table::
    :header-rows: 1
@@ -819,6 +829,9 @@ response is returned only after the outcome is in ABORT_STATUS:
   and SEQ plus the ring's fill level) but not fetched, and the pending-abort
   table has a free entry. When the descriptor is fetched the entry is
   consumed and the job completes as aborted without transferring data.
+  The entry takes the lowest free PENDING_ABORT position and keeps it until
+  it is consumed or its ring's CTRL.ENABLE goes from 0 to 1. A freed position
+  reads 0.
 * refused: the job's completion write has been issued, it was consumed and
   is in no slot, it has not been posted, or the table is full.
 
@@ -826,7 +839,8 @@ An abort of a ring that is disabled is refused unless the job is in a slot.
 An abort of a sequence number that is already pending answers pending and
 takes no new entry. When an abort and an error response for the same job
 meet, the first cause decides the status, and an abort in the same cycle as
-the error wins. The outcome is decided in three cycles.
+the error wins. For a read burst the error response is its last beat. The
+outcome is decided in three cycles.
 
 The completion write's issue (the record's request to the data mover) is
 the single commit point, so a job never gets two records, and a sequence
@@ -988,10 +1002,12 @@ Ordering
    * - repeated LLRs for one circular-buffer position
      - added in window order, then stream order, saturating after each add
    * - a HARQ_INV_CLEAR write and a kill that enters the same process
-     - the process stays in the table unless the clear comes after the entry
+     - a clear that arrives 4 or more cycles before the cycle in which the killed job's record raises AWVALID leaves the entry, and one that arrives later removes it
    * - a write of 1 to IRQ_STATUS.COMPLETION and a record's write response
-     - the record counts after the acknowledgement
-   * - a write of 1 to an error bit of GLOBAL_ERROR or a ring's STATUS and the error that sets it
+     - an acknowledgement that arrives 2 cycles after the record's B handshake or earlier counts the record after it, and one that arrives 3 or more cycles after counts it before
+   * - a write of 1 to FETCH_ERROR (a ring's STATUS or GLOBAL_ERROR) and the error response of the ring's descriptor fetch
+     - a write that arrives up to 5 cycles after the R handshake of the error response leaves the bit set, and one that arrives 6 or more cycles after it clears it
+   * - a write of 1 to GLOBAL_ERROR bit 0 and the completion write error that sets it
      - the bit stays set
    * - a write of 1 to GLOBAL_ERROR bit 1 or IRQ_STATUS.HARQ_INV_FULL and the issue of the record that waits for an entry
      - the record waits in every cycle before its issue, so a write that takes effect before the issue leaves the bit set. The issue cycle is not a waiting cycle, and a write that takes effect in it or later clears the bit.

@@ -143,7 +143,7 @@ hang.
 - `make synth` of the 384-lane build has not been run on the companding RTL, so the synthesis figures above are those of release 1.0 and the 450 MHz timing of the companded HARQ pass and the format-dependent S computation is not yet measured.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
-- The AXI-Lite ready and valid outputs are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires.
+- The AXI-Lite ready and valid outputs, the `arvalid`, `rready`, `awvalid`, `wvalid` and `bready` outputs of both masters, and `irq` are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires, and `irq` can pulse for less than a cycle when `rst_n` falls in the cycle in which the interrupt state rises.
 - Filling a bank and running its HARQ pass in series misses the budget of half a block time by 4 cycles at the top level (`make run-tb_fill_harq`). Blocks still reach the cores at the fill interval, because the pass overlaps the next fill.
 - The top without its cores is larger than either core. Combining 64 lanes per beat in the HARQ pass and realigning read data once on the shared R channel would shrink it, and neither is done.
 - The HARQ pass moves the 64-byte word at a column boundary twice, which adds bus beats at lifting sizes other than 384 and in the 6-bit soft-buffer format at every size: a BG1 block at Zc 384 in that format takes 330 beats each way where its bytes fill 297 (`make run-tb_compand_beats`).
