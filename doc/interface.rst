@@ -1002,7 +1002,7 @@ Ordering
    * - repeated LLRs for one circular-buffer position
      - added in window order, then stream order, saturating after each add
    * - a HARQ_INV_CLEAR write and a kill that enters the same process
-     - a clear that arrives 4 or more cycles before the cycle in which the killed job's record raises AWVALID leaves the entry, and one that arrives later removes it
+     - a clear that arrives in or before the killed job's commit point leaves the entry, and one that arrives later removes it. With no other write waiting on the data master, the commit point is 5 cycles before the record raises AWVALID.
    * - a write of 1 to IRQ_STATUS.COMPLETION and a record's write response
      - an acknowledgement that arrives 2 cycles after the record's B handshake or earlier counts the record after it, and one that arrives 3 or more cycles after counts it before
    * - a write of 1 to FETCH_ERROR (a ring's STATUS or GLOBAL_ERROR) and the error response of the ring's descriptor fetch
