@@ -124,6 +124,17 @@ without writing them. The job-end token reaches the concatenator after every
 block of the job, and the completion follows once the data mover has no
 transaction of the job outstanding.
 
+An error response reaches the job table on ``slot_bus_error`` two cycles
+after its handshake, which is the R handshake of the burst's last beat or the
+B handshake, for every job client of both masters. An ABORT write raises
+``abort_valid`` one cycle after it arrives, and the decision's three cycles
+(``AB_MATCH``, ``AB_FILL``, ``AB_DECIDE``) follow, so the abort kills in the
+fourth cycle after the arrival. A bus kill that lands on the slot while that
+abort is being decided comes from an error response in or after the ABORT
+write's arrival cycle. The table then clears the slot's bus-error flag in
+``AB_DECIDE``, so the job completes as aborted, and the kill and the flush
+are those of the bus kill.
+
 Job front end
 -------------
 

@@ -107,6 +107,7 @@ module uln_job_table
   // kills
   logic [MAX_JOB_SLOTS-1:0] kill_now;
   logic [MAX_JOB_SLOTS-1:0] kill_by_abort;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_in_abort;
   logic [PENDING_ABORTS-1:0] copy_hit;
 
   // abort decision
@@ -304,6 +305,12 @@ module uln_job_table
             end
           end
 
+          // a bus kill that landed while this abort was decided came from an error response in
+          // or after the ABORT write's cycle, so the abort gives the status
+          if (kill_by_abort[j] && bus_kill_in_abort[j]) begin
+            bus_killed[j] <= 1'b0;
+          end
+
           if (commit_valid && commit_slot == SLOT_W'(j)) begin
             committed[j] <= 1'b1;
           end
@@ -395,6 +402,17 @@ module uln_job_table
     if (abort_state == AB_FILL) begin
       ab_fill <= ab_fill_diff[FILL_W-1] ? ab_fill_diff[RING_IDX_W-1:0] + ab_size
           : ab_fill_diff[RING_IDX_W-1:0];
+    end
+  end
+
+  // bus kills that land after the decision has started
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_kill_in_abort <= '0;
+    end else if (abort_state == AB_MATCH || abort_state == AB_FILL) begin
+      bus_kill_in_abort <= bus_kill_in_abort | (kill_now & ~killed);
+    end else begin
+      bus_kill_in_abort <= '0;
     end
   end
 
