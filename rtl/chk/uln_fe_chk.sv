@@ -64,6 +64,11 @@ module uln_fe_chk
     input logic [MAX_JOB_SLOTS-1:0] kill,
     input logic [MAX_JOB_SLOTS-1:0] slot_busy,
     input logic abort_busy,
+    input logic abort_done,
+    input logic [MAX_JOB_SLOTS-1:0] abort_kill,
+    input logic [MAX_JOB_SLOTS-1:0] slot_bus_killed,
+    input logic commit_valid,
+    input logic [SLOT_W-1:0] commit_slot,
 
     // HARQ lock
     input logic [MAX_JOB_SLOTS-1:0] slot_held,
@@ -383,6 +388,64 @@ module uln_fe_chk
   a_harq_full_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       harq_full_event |-> &harq_entry_valid || $past(harq_full_event));
+
+  // A bus kill lands in the cycle before kill rises with bus_killed set. When it lands while an
+  // abort is being decided, before the last decision cycle, and that abort kills the slot, the
+  // record says aborted. Any other keeps status bus error, and an abort kill in the same cycle
+  // wins.
+  logic [MAX_JOB_SLOTS-1:0] kill_before;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_rise;
+  logic deciding_before;
+  logic [MAX_JOB_SLOTS-1:0] abort_kill_before;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_deciding;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_met;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_overruled;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_kept;
+
+  assign bus_kill_rise = kill & ~kill_before & slot_bus_killed;
+  assign bus_kill_met  = bus_kill_deciding | (bus_kill_rise & {MAX_JOB_SLOTS{deciding_before}});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_before <= '0;
+      deciding_before <= 1'b0;
+      abort_kill_before <= '0;
+      bus_kill_deciding <= '0;
+      bus_kill_overruled <= '0;
+      bus_kill_kept <= '0;
+    end else begin
+      kill_before <= kill;
+      deciding_before <= abort_busy && !abort_done;
+      abort_kill_before <= abort_done ? abort_kill : '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (copy_valid && copy_slot == SLOT_W'(s)) begin
+          bus_kill_deciding[s] <= 1'b0;
+          bus_kill_overruled[s] <= 1'b0;
+          bus_kill_kept[s] <= 1'b0;
+        end else begin
+          if (abort_done) begin
+            bus_kill_deciding[s] <= 1'b0;
+            if (bus_kill_met[s] && abort_kill[s]) bus_kill_overruled[s] <= 1'b1;
+            if (bus_kill_met[s] && !abort_kill[s]) bus_kill_kept[s] <= 1'b1;
+          end else if (bus_kill_met[s]) begin
+            bus_kill_deciding[s] <= 1'b1;
+          end
+          if (bus_kill_rise[s] && !deciding_before) bus_kill_kept[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_abort_slot
+    a_abort_over_bus_kill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid && commit_slot == SLOT_W'(s) && bus_kill_overruled[s] |-> !slot_bus_killed[s]);
+    a_bus_kill_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid && commit_slot == SLOT_W'(s) && bus_kill_kept[s] |-> slot_bus_killed[s]);
+    a_abort_same_cycle_wins :
+    assert property (@(posedge clk) disable iff (!rst_n) !(bus_kill_rise[s] && abort_kill_before[s]));
+  end
 
   // kill holds until the slot is freed by its record's response
   for (genvar s = 0; s < MAX_JOB_SLOTS; s++) begin : g_slot
