@@ -1555,6 +1555,10 @@ elaboration when a master uses a higher ID.
        ``c_abort_refused_table_full``
      - each abort outcome, an abort refused with all four pending entries
        in use
+   * -
+     - ``c_abort_over_bus_kill``
+     - a bus kill that landed while an abort of its slot was being decided,
+       overruled by that abort
    * - ``uln_fe_cover_cpl``, ``uln_completion``
      - ``c_cpl_ring_full``
      - a full completion ring

@@ -41,7 +41,8 @@ bind uln_job_table uln_fe_cover_abort u_fe_cover_abort (
     .abort_posted(ab_posted),
     .abort_duplicate(ab_duplicate),
     .abort_free_entry(ab_free_entry),
-    .pending_valid(pending_valid)
+    .pending_valid(pending_valid),
+    .abort_over_bus_kill(kill_by_abort & bus_kill_in_abort)
 );
 
 bind uln_completion uln_fe_cover_cpl u_fe_cover_cpl (

@@ -11,7 +11,8 @@ module uln_fe_cover_abort
     input logic abort_posted,
     input logic [PENDING_ABORTS-1:0] abort_duplicate,
     input logic [PENDING_ABORTS-1:0] abort_free_entry,
-    input logic [PENDING_ABORTS-1:0] pending_valid
+    input logic [PENDING_ABORTS-1:0] pending_valid,
+    input logic [MAX_JOB_SLOTS-1:0] abort_over_bus_kill
 );
 
   // abort outcomes
@@ -33,6 +34,10 @@ module uln_fe_cover_abort
   cover property (@(posedge clk) disable iff (!rst_n)
       abort_decide && !abort_kill && !abort_refuse_slot && abort_posted && abort_duplicate == '0 &&
       abort_free_entry == '0 && pending_valid == '1);
+
+  // a bus kill that landed during the decision, overruled by it
+  c_abort_over_bus_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_decide && abort_over_bus_kill != '0);
 
 endmodule
 
