@@ -1303,6 +1303,9 @@ a generator.
    * - ``fe_abort_copy_meet``
      - job front end
      - An ABORT write placed in single cycles from 6 cycles before to 3 cycles after the copy of its job's descriptor into a slot, as the copy lands at ``uln_job_table`` (probe) when nothing meets it, with the descriptor read held and released at a fixed cycle. An abort landing at the table 3 or more cycles before the copy must be pending, one landing after the copy's cycle must be killed, and the others may be either, but none may be refused. The job must complete once with status aborted, without dispatch when pending, and leave no PENDING_ABORT entry, and the job after it must complete normally. The front end holds the copy behind an abort that lands up to 3 cycles before it, so those placements land 4 cycles before the copy.
+   * - ``fe_abort_error_meet``
+     - job front end
+     - An ABORT write of a running job and a ``slot_bus_error`` pulse of its slot, placed so that the write arrives from 7 cycles before to 6 cycles after the error response's handshake, which is taken to lie two cycles before the pulse as the data mover gives it. Every abort must answer killed, and the job must complete aborted when the write arrives in or before the handshake's cycle and with bus error when it arrives later.
    * - ``fe_harq_full_clear_meet``
      - job front end
      - With the invalid-process table full, a killed HARQ job's record waits for an entry, and a first transmission on a process in the table is released at a fixed cycle so its completion frees the entry. A write of 1 to GLOBAL_ERROR bit 1, and in a second sweep to IRQ_STATUS.HARQ_INV_FULL, is placed from 3 cycles before to 6 cycles after the waiting record's request on ``cpl_wr``, and lands at ``uln_harq_lock`` or ``uln_irq_coalesce`` (probe). Landing before the request, the write must leave the bit set to the end of the step, and landing in the request's cycle or later it must clear the bit exactly as it lands. The record must be issued once, enter its process, and the table must hold the expected processes.

@@ -2,7 +2,7 @@
 # bench, and the lock test drives the job table and the HARQ lock on their own.
 
 FE_MEET_TESTS := fe_harq_clear_meet fe_irq_ack_meet fe_error_clear_meet fe_abort_commit_meet \
-	fe_abort_copy_meet fe_harq_full_clear_meet fe_cpl_cons_meet
+	fe_abort_copy_meet fe_abort_error_meet fe_harq_full_clear_meet fe_cpl_cons_meet
 
 TESTS += $(FE_MEET_TESTS) harq_lock_meet
 

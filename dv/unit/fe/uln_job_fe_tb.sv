@@ -1534,6 +1534,100 @@ module uln_job_fe_tb;
       fail("the aborts did not straddle the copy");
   endtask
 
+  // an ABORT write and a bus error of its job, at the front end's ports. The data mover raises
+  // slot_bus_error two cycles after the error response's R or B handshake, so the handshake is
+  // taken to lie that far before the pulse.
+  localparam int BUS_ERROR_DELAY = 2;
+
+  int error_slot = -1;
+  int abort_aw_at;
+  int abort_w_at;
+  int error_pulse_at;
+
+  always @(posedge clk) begin
+    if (rst_n && error_slot >= 0) begin
+      if (s_axil_awvalid && s_axil_awready && s_axil_awaddr == ABORT && abort_aw_at < 0)
+        abort_aw_at = cycle;
+      if (s_axil_wvalid && s_axil_wready && abort_w_at < 0) abort_w_at = cycle;
+      if (slot_bus_error[error_slot] && error_pulse_at < 0) error_pulse_at = cycle;
+    end
+  end
+
+  // The abort of a running job is written after abort_wait steps and its bus error raised after
+  // error_wait steps, from one common cycle. Placed counts the cycles from the error's handshake
+  // to the write's arrival. The abort must answer killed, and the job must complete aborted when
+  // the write arrives in or before the handshake's cycle and with bus error when it arrives later.
+  task automatic abort_error_trial(input int abort_wait, input int error_wait, output int placed,
+                                   output int lead);
+    int seq;
+    int start;
+    int arrival;
+    logic [31:0] value;
+    seq = ring_seq[0];
+    post(0, 1, 8'h04);
+    wait_cycles(100);
+    placed = 1000;
+    lead = 1000;
+    error_slot = slot_of(0, seq);
+    if (error_slot < 0) begin
+      fail("job for the abort and the bus error not dispatched");
+      return;
+    end
+    abort_aw_at = -1;
+    abort_w_at = -1;
+    error_pulse_at = -1;
+    step();
+    start = cycle;
+    fork
+      begin
+        repeat (abort_wait) step();
+        reg_write(ABORT, 32'(seq) * 32'h1_0000);
+      end
+      begin
+        repeat (error_wait) step();
+        slot_bus_error[error_slot] = 1'b1;
+        step();
+        slot_bus_error = '0;
+      end
+    join
+    reg_read(ABORT_STATUS, value);
+    if (abort_aw_at < 0 || abort_w_at < 0 || error_pulse_at < 0) begin
+      fail("ABORT write or bus error not seen at the ports");
+    end else begin
+      arrival = (abort_aw_at > abort_w_at) ? abort_aw_at : abort_w_at;
+      placed = arrival - (error_pulse_at - BUS_ERROR_DELAY);
+      lead = arrival - start;
+    end
+    $display("abort arrived %0d cycles after the error's handshake: ABORT_STATUS %0d", placed,
+             value);
+    if (value !== {30'h0, ABORT_KILLED})
+      fail($sformatf("abort %0d cycles after the error answered %h, killed expected", placed,
+                     value));
+    set_kind(0, seq, (placed <= 0) ? K_KILL_ABORT : K_KILL_BUS);
+    error_slot = -1;
+    drain();
+  endtask
+
+  task automatic test_abort_error_meet();
+    int placed;
+    int lead;
+    int aborted = 0;
+    int bus = 0;
+    restart_front_end();
+    reg_write(IRQ_ENABLE, 0);
+    abort_error_trial(10, 40, placed, lead);
+    if (placed == 1000) return;
+    for (int target = -7; target <= 6; target++) begin
+      abort_error_trial(10, lead + BUS_ERROR_DELAY - target, placed, lead);
+      if (placed != target)
+        fail($sformatf("abort placed %0d cycles after the error, %0d intended", placed, target));
+      if (placed <= 0) aborted++;
+      else bus++;
+    end
+    $display("abort against a bus error: %0d steps aborted, %0d bus error", aborted, bus);
+    if (aborted == 0 || bus == 0) fail("the aborts did not straddle the error");
+  endtask
+
   // A killed HARQ job waits for an entry in the full table, and a first transmission on a
   // process in the table is held and then released at a fixed step, so its completion frees the
   // entry and the waiting record is issued. A write of 1 to GLOBAL_ERROR bit 1 or to
@@ -1983,6 +2077,7 @@ module uln_job_fe_tb;
         "fe_error_clear_meet": test_error_clear_meet();
         "fe_abort_commit_meet": test_abort_commit_meet();
         "fe_abort_copy_meet": test_abort_copy_meet();
+        "fe_abort_error_meet": test_abort_error_meet();
         "fe_harq_full_clear_meet": test_harq_full_clear_meet();
         "fe_cpl_cons_meet": test_cpl_cons_meet();
         default: fail($sformatf("no test named %s", test_name));
