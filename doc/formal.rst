@@ -206,6 +206,18 @@ each proof's run time only. Sizes not listed are the module defaults.
      - 28 cycles
      - holds to 28 cycles, 60 s
      - ``a_record_progress``
+   * - A bus kill that lands while an abort of its slot is being decided,
+       before the last decision cycle, gives way to that abort, so the
+       record is committed with the bus-error flag clear. Every other bus
+       kill keeps the flag to the commit, and an abort kill and a bus kill
+       in one cycle leave it clear
+     - as above, proof ``formal_fe_overrule``
+     - as above
+     - abc pdr
+     - unbounded
+     - proved in 111 s
+     - ``a_abort_over_bus_kill``, ``a_bus_kill_kept`` and
+       ``a_abort_same_cycle_wins`` in ``rtl/chk/uln_fe_chk.sv``
    * - A HARQ process is never combined by two jobs at once, no combining
        job is dispatched on a process in the invalid-process table, and no
        process is entered in the table twice
@@ -330,6 +342,9 @@ not done for ``formal_harq_lock_order``. After the front-end harnesses were
 rebuilt around ``uln_job_fe``, only two of their proofs were run against a
 fault again. ``formal_fe_cons`` fails when SEQ keeps its value at a copy, and
 ``formal_fe_ring`` fails when CPL_PROD also advances on an error response.
+``formal_fe_overrule`` fails on a job table that keeps the bus-error flag of
+a bus kill landing during the decision, and on one that clears it for every
+slot an abort kills.
 ``formal_harq_lock_refused`` fails when ``uln_harq_lock`` counts a job with
 RETRY set as a HARQ job in a build without retry. No make target repeats
 these runs. ``formal_harq_pass`` fails on a plain 8-bit add in place of the
@@ -363,11 +378,11 @@ Running
 ``make formal`` runs every task of every proof side by side, the long
 proofs first, and fails when any task fails, errors, times out, ends
 undecided, has no proof file or leaves no verdict. CI runs it. Every proof
-except ``formal_fe_content``, ``formal_fe_posted``,
+except ``formal_fe_content``, ``formal_fe_posted``, ``formal_fe_overrule``,
 ``formal_harq_pass_beats``, ``formal_harq_lock_order``,
 ``formal_harq_lock_hold`` and ``formal_harq_lock_refused`` is also a test of
 ``make test`` with a limit of two minutes a task, run as ``make
-run-formal_cnu_min`` for example. Those six run under the ``formal`` target
+run-formal_cnu_min`` for example. Those seven run under the ``formal`` target
 only, with a limit of 30 minutes a task, because their run times pass two
 minutes or, for the refused-job proof, vary with load as the lock proof
 below does. ``formal_harq_lock``, ``formal_fe_slot`` and

@@ -3,6 +3,7 @@ owner prove
 ring prove
 content prove
 progress bmc
+overrule prove
 
 [options]
 prove: mode prove
@@ -21,6 +22,7 @@ owner: read_slang -G CHECKS=1 --top uln_formal_fe_records uln_pkg.sv uln_dma_rd_
 ring: read_slang -G CHECKS=2 --top uln_formal_fe_records uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_records.sv
 content: read_slang -G CHECKS=4 --top uln_formal_fe_records uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_records.sv
 progress: read_slang -G CHECKS=8 --top uln_formal_fe_records uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_records.sv
+overrule: read_slang -G CHECKS=16 --top uln_formal_fe_records uln_pkg.sv uln_dma_rd_if.sv uln_dma_wr_if.sv uln_job_if.sv uln_job_done_if.sv uln_fifo.sv uln_regs.sv uln_queue_arb.sv uln_ring_fetch.sv uln_job_table.sv uln_harq_lock.sv uln_completion.sv uln_irq_coalesce.sv uln_job_fe.sv uln_formal_pkg.sv uln_formal_fe_model.sv uln_formal_fe_records.sv
 # the register file, the ring fetch and the HARQ lock give way to the harness nets of the same
 # names
 connect -set u_fe.reserve_valid reserve_valid

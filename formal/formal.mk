@@ -34,6 +34,8 @@ FORMAL_SBY_fe_content := fe_records
 FORMAL_TASKS_fe_content := content
 FORMAL_SBY_fe_progress := fe_records
 FORMAL_TASKS_fe_progress := progress
+FORMAL_SBY_fe_overrule := fe_records
+FORMAL_TASKS_fe_overrule := overrule
 FORMAL_SBY_harq_lock := harq_lock
 FORMAL_TASKS_harq_lock := prove
 FORMAL_SBY_harq_lock_order := harq_lock
@@ -55,7 +57,8 @@ FORMAL_LONG_LIMIT := 1800
 FORMAL_WALL_MIN := 3600
 FORMAL_TESTS := cnu_min cnu_upd rr_accum core_issue fe_cons fe_slot fe_entry fe_handoff \
   fe_owner fe_ring fe_progress
-FORMAL_ONLY := fe_content fe_posted
+# pdr on the abort-over-bus-kill check took 111 s alone, too close to the test limit
+FORMAL_ONLY := fe_content fe_posted fe_overrule
 FORMAL_TESTS += harq_lock
 FORMAL_TESTS += harq_pass llr_scale
 FORMAL_ONLY += harq_pass_beats harq_lock_order harq_lock_hold harq_lock_refused

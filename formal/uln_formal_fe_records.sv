@@ -4,7 +4,7 @@ module uln_formal_fe_records
 #(
     parameter int unsigned JOB_SLOTS = 2,
     parameter int unsigned RING_MAX = 3,
-    parameter logic [3:0] CHECKS = 4'b1111,
+    parameter logic [4:0] CHECKS = 5'b11111,
     parameter int unsigned RECORD_BOUND = 4
 ) (
     input logic clk,
@@ -250,6 +250,56 @@ module uln_formal_fe_records
   uln_cpl_t record;
   assign record = uln_cpl_t'(cpl_wr.dat_data[CPL_BYTES*8-1:0]);
 
+  // bus kills sorted against the abort decisions, as in uln_fe_chk
+  logic abort_done;
+  logic [MAX_JOB_SLOTS-1:0] abort_kill;
+  logic [MAX_JOB_SLOTS-1:0] slot_bus_killed;
+  logic [MAX_JOB_SLOTS-1:0] kill_before;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_rise;
+  logic deciding_before;
+  logic [MAX_JOB_SLOTS-1:0] abort_kill_before;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_deciding;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_met;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_overruled;
+  logic [MAX_JOB_SLOTS-1:0] bus_kill_kept;
+
+  assign abort_done = u_fe.abort_done;
+  assign abort_kill = u_fe.u_job_table.kill_by_abort;
+  assign slot_bus_killed = u_fe.slot_bus_killed;
+  assign bus_kill_rise = kill & ~kill_before & slot_bus_killed;
+  assign bus_kill_met = bus_kill_deciding | (bus_kill_rise & {MAX_JOB_SLOTS{deciding_before}});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_before <= '0;
+      deciding_before <= 1'b0;
+      abort_kill_before <= '0;
+      bus_kill_deciding <= '0;
+      bus_kill_overruled <= '0;
+      bus_kill_kept <= '0;
+    end else begin
+      kill_before <= kill;
+      deciding_before <= abort_busy && !abort_done;
+      abort_kill_before <= abort_done ? abort_kill : '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (copy_valid && copy_slot == SLOT_W'(s)) begin
+          bus_kill_deciding[s] <= 1'b0;
+          bus_kill_overruled[s] <= 1'b0;
+          bus_kill_kept[s] <= 1'b0;
+        end else begin
+          if (abort_done) begin
+            bus_kill_deciding[s] <= 1'b0;
+            if (bus_kill_met[s] && abort_kill[s]) bus_kill_overruled[s] <= 1'b1;
+            if (bus_kill_met[s] && !abort_kill[s]) bus_kill_kept[s] <= 1'b1;
+          end else if (bus_kill_met[s]) begin
+            bus_kill_deciding[s] <= 1'b1;
+          end
+          if (bus_kill_rise[s] && !deciding_before) bus_kill_kept[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       if (CHECKS[0]) begin
@@ -279,6 +329,15 @@ module uln_formal_fe_records
       end
       if (CHECKS[3]) begin
         assert (record_wait < 4'(RECORD_BOUND));
+      end
+      if (CHECKS[4]) begin
+        if (commit_valid && bus_kill_overruled[commit_slot]) begin
+          assert (!slot_bus_killed[commit_slot]);
+        end
+        if (commit_valid && bus_kill_kept[commit_slot]) begin
+          assert (slot_bus_killed[commit_slot]);
+        end
+        assert ((bus_kill_rise & abort_kill_before) == '0);
       end
     end
   end
