@@ -40,9 +40,9 @@ puts $out "both after repair_design -pre_placement, the core linked as [join $in
 puts $out ""
 
 report_cells $out liberty_area "um2 of the liberty cells, macros counted in cells"
-report_reset_paths $out
+set reset_slacks [report_reset_paths $out "linked after repair_design"]
 set worst_slack [report_setup $out "linked after repair_design"]
 
-report_verdict $out $worst_slack "linked after repair_design"
+report_verdict $out $worst_slack "linked after repair_design" $reset_slacks
 close $out
 puts "report written to $::env(REPORT_FILE)"

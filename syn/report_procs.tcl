@@ -115,24 +115,46 @@ proc macro_input_pins {} {
 }
 
 # reset paths
-# The reset tree is built at placement, so the paths of rst_n to registers and macros are listed
-# and then left out of every setup section. Its paths to output ports stay in, timed with the input
-# delay the SDC gives rst_n.
-proc report_reset_paths {out} {
-  set reset_sinks [concat [all_registers -data_pins] [macro_input_pins]]
-  puts $out "\n== reset paths to registers (reset tree built at placement, left out below)"
-  foreach path_end [find_timing_paths -from [get_ports rst_n] -to $reset_sinks -path_delay max \
-    -corner WC] {
-    puts $out [format "worst rst_n slack %.1f ps to %s" [get_property $path_end slack] \
-      [get_full_name [get_property $path_end endpoint]]]
+# rst_n is timed like any other input, so its paths to registers and macros count in every setup
+# section and in the verdict. The worst path of each kind is also written here in full. Returns
+# the worst slack in ps of each kind, or none where rst_n reaches no such pin.
+proc report_reset_paths {out title} {
+  puts $out "\n== reset paths to registers and macros $title, corner WC"
+  set slacks {}
+  set full_paths {}
+  foreach {kind sinks} [list registers [all_registers -data_pins] macros [macro_input_pins]] {
+    set path_end ""
+    if {[llength $sinks]} {
+      set path_end [lindex [find_timing_paths -from [get_ports rst_n] -to $sinks -path_delay max \
+        -corner WC] 0]
+    }
+    if {$path_end == ""} {
+      puts $out "worst rst_n slack to $kind none"
+      lappend slacks $kind none
+      continue
+    }
+    set slack [get_property $path_end slack]
+    set endpoint [get_property $path_end endpoint]
+    puts $out [format "worst rst_n slack to %s %.1f ps at %s" $kind $slack \
+      [get_full_name $endpoint]]
+    lappend slacks $kind $slack
+    lappend full_paths $kind $endpoint
   }
-  puts $out "\n== reset paths to outputs (timed below)"
+  foreach {kind endpoint} $full_paths {
+    puts $out "\n-- worst rst_n path to $kind, $title"
+    sta::redirect_string_begin
+    report_checks -corner WC -path_delay max -from [get_ports rst_n] -to $endpoint \
+      -fields {fanout cap slew} -digits 1
+    puts -nonewline $out [sta::redirect_string_end]
+  }
+
+  puts $out "\n== reset paths to outputs $title, corner WC"
   foreach path_end [find_timing_paths -from [get_ports rst_n] -to [all_outputs] -path_delay max \
     -corner WC -group_path_count 8 -endpoint_path_count 1] {
     puts $out [format "rst_n slack %.1f ps to %s" [get_property $path_end slack] \
       [get_full_name [get_property $path_end endpoint]]]
   }
-  set_false_path -from [get_ports rst_n] -to $reset_sinks
+  return $slacks
 }
 
 proc terminal {name} {
@@ -283,12 +305,36 @@ proc report_macro_controls {out title} {
   }
 }
 
-# the verdict line that make greps for, from the section named
-proc report_verdict {out worst_slack title} {
-  puts $out "\nverdict from the setup section $title"
-  if {$worst_slack < 0} {
-    puts $out "setup FAILED"
-  } else {
+# a slack that can be judged, a finite number
+proc slack_known {slack} {
+  return [expr {[string is double -strict $slack] && $slack == $slack && abs($slack) < 1e12}]
+}
+
+# the verdict line that make greps for, from the setup section named and the reset paths
+# rst_n must reach registers, because every control register is reset. It need not reach a RAM
+# macro, whose inputs may all come from flops, so none is accepted there. Any other figure that is
+# missing or not a number fails.
+proc report_verdict {out worst_slack title reset_slacks} {
+  puts $out "\nverdict from the setup section $title and the reset paths"
+  set met [expr {[slack_known $worst_slack] && $worst_slack >= 0}]
+  foreach kind {registers macros} {
+    if {![dict exists $reset_slacks $kind]} {
+      puts $out "reset paths to $kind not reported"
+      set met 0
+      continue
+    }
+    set slack [dict get $reset_slacks $kind]
+    if {$kind == "macros" && $slack == "none"} {
+      continue
+    }
+    if {![slack_known $slack] || $slack < 0} {
+      puts $out "reset paths to $kind FAILED ($slack)"
+      set met 0
+    }
+  }
+  if {$met} {
     puts $out "setup met"
+  } else {
+    puts $out "setup FAILED"
   }
 }

@@ -10,9 +10,9 @@ set report_file $::env(REPORTS_DIR)/uln_synth.rpt
 set out [open $report_file w]
 
 report_cells $out liberty_area "um2 of the liberty cells, macros counted in cells, black-box cores left out"
-report_reset_paths $out
+set reset_slacks [report_reset_paths $out "before buffering"]
 set worst_slack [report_setup $out "before buffering"]
 
-report_verdict $out $worst_slack "before buffering"
+report_verdict $out $worst_slack "before buffering" $reset_slacks
 close $out
 puts "report written to $report_file"

@@ -6,7 +6,7 @@ set report_file $::env(REPORTS_DIR)/uln_synth.rpt
 set out [open $report_file w]
 
 report_cells $out lef_area "synthesized netlist, um2 of the cell outlines, macros counted in cells"
-report_reset_paths $out
+report_reset_paths $out "before buffering"
 set unbuffered_slack [report_setup $out "before buffering"]
 
 # buffered nets
@@ -19,10 +19,11 @@ set cells_before [sta::network_leaf_instance_count]
 repair_design -pre_placement
 puts $out "\n== repair_design -pre_placement on the unplaced netlist"
 puts $out "cells before [format %d $cells_before] after [sta::network_leaf_instance_count]"
+set reset_slacks [report_reset_paths $out "after repair_design"]
 set buffered_slack [report_setup $out "after repair_design"]
 
 puts $out [format "\nworst slack %.1f ps before buffering, %.1f ps after repair_design" \
   $unbuffered_slack $buffered_slack]
-report_verdict $out $buffered_slack "after repair_design"
+report_verdict $out $buffered_slack "after repair_design" $reset_slacks
 close $out
 puts "report written to $report_file"
