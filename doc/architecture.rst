@@ -549,14 +549,24 @@ removes at floorplan and placement. Both netlists are therefore buffered by
 and no sizing for timing), the top after ``buffer_ports`` as the flow does at
 placement, and OpenSTA links the two buffered netlists into ``uln_top`` with
 no black box left and times every path, including those across the core
-ports. ``rst_n`` paths to registers and macros are listed and left out,
-because the reset tree is built at placement, and its paths to outputs are
-timed with the reset input delay. ``make synth`` passes or fails on the
-linked figure. ``make synth-link`` repeats the buffering and link on the
+ports. ``rst_n`` is timed like every other input, with the reset input
+delay, into registers, macro pins and outputs. Its paths run through the
+buffers that ``buffer_ports`` and ``repair_design`` place on its net and
+through the handshake logic that it gates, and no timing exception is set
+on them. The report gives the worst ``rst_n`` slack to a register data pin
+and to a macro input pin in a section of its own, with each path in full.
+``make synth`` passes only when the linked setup section and both reset
+figures show no negative slack. A missing figure or one that is not a
+number fails it. Where ``rst_n`` reaches no macro pin, the macro figure
+reads none and the others are judged alone.
+``make synth-link`` repeats the buffering and link on the
 netlists named by ``SYN_CORE_NETLIST`` and ``SYN_REST_NETLIST``.
 ``make synth-core`` times one core at ``SYN_CORE_LANES`` lanes as
-synthesized and after the same buffering, and the second figure decides
-whether it passes. The procedures
+synthesized and after the same buffering, and the second figure and its
+reset section decide whether it passes. ``make synth-top-rest`` is judged
+the same way on its netlist as synthesized, where the ``rst_n`` port still
+drives a few hundred loads unbuffered, so its reset figure is pessimistic.
+The procedures
 shared by the reports are in ``syn/report_procs.tcl``.
 
 Every macro write enable and address of the APP and sign memories comes
@@ -1107,6 +1117,8 @@ Full build
 table below gives each unit of that run after pre-placement buffering,
 linked into the two-core build and timed at the slow corner. The worst
 slack of a unit is taken over the endpoints inside it. Every unit has TNS 0.
+That run left the ``rst_n`` paths to registers and macros untimed, so the
+figures below cover the other paths only.
 
 .. list-table::
    :header-rows: 1
@@ -1190,6 +1202,9 @@ them per core.
    * - one core at 384 lanes, older core RTL (before the registered APP and sign write controls)
      - 793,174 cells and 354 macros as synthesized, worst slack -932.1 ps (channel bank read enable from the issue), and +746.7 ps after buffering
      - ``make synth-core SYN_CORE_LANES=384``
+   * - the ``make synth`` chain at 13 lanes (``make synth SYN_LANES=13 SYN_THREADS=2``), current RTL
+     - 936,956 cells, each core 55,354 cells and 19 macros, worst slack +622.7 ps (``rst_n`` to ``s_axil_bvalid``), worst ``rst_n`` slack +865.5 ps to a register (``finished[1]`` of the job table, through the completion unit) and +1,338.7 ps to a macro pin (a channel bank read address, through the input path), TNS 0. Synthesis 21 min and 1.9 GB with both netlists at once, buffering and link 9 min and 4.4 GB
+     - ``make synth SYN_LANES=13``
    * - the ``make synth`` chain at 32 lanes, older core RTL
      - 1,052,412 cells, each core 105,113 cells and 34 macros, worst slack +588.5 ps (``rst_n`` to ``s_axil_bvalid``), data paths +692.4 ps
      - ``make synth SYN_LANES=32``
