@@ -205,6 +205,7 @@ module uln_harq_lock_tb;
   int vanish_at;
   bit present;
   bit [MAX_JOB_SLOTS-1:0] dispatched;
+  int committed_at[MAX_JOB_SLOTS];
 
   function automatic bit in_table();
     for (int e = 0; e < ENTRIES; e++) begin
@@ -215,11 +216,18 @@ module uln_harq_lock_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (commit_valid) commit_at = cycle;
+      if (commit_valid) begin
+        commit_at = cycle;
+        committed_at[commit_pick] = cycle;
+      end
       if (clear_valid && clear_pid == HARQ_PID_W'(PID)) clear_at = cycle;
       if (in_table() && !present) appear_at = cycle;
       if (!in_table() && present) vanish_at = cycle;
       present = in_table();
+      if (fetch_done) begin
+        dispatched[fetch_slot]   = 1'b0;
+        committed_at[fetch_slot] = -1;
+      end
       if (dispatch.valid && dispatch.ready) begin
         dispatched[dispatch.slot] = 1'b1;
         if (dispatch.job != slot_job[dispatch.slot]) fail("dispatched job differs from its slot");
@@ -240,6 +248,7 @@ module uln_harq_lock_tb;
     rst_n = 1'b1;
     present = 1'b0;
     dispatched = '0;
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) committed_at[s] = -1;
     step();
   endtask
 
@@ -443,9 +452,210 @@ module uln_harq_lock_tb;
              slot_rejected[waiter] ? "rejected after both records" : "not rejected");
   endtask
 
+  function automatic string pick(input bit choice, input string chosen, input string other);
+    return choice ? chosen : other;
+  endfunction
+
+  // a HARQ job copied into a slot that waits for its process
+  task automatic copy_waiting(input int queue, input int seq, input bit first, output int slot);
+    copy_harq_job(queue, seq, first, slot);
+    repeat (4) step();
+    if (dispatched[slot]) fail("job dispatched while its process is held");
+  endtask
+
+  task automatic copy_dispatched(input int queue, input int seq, input bit first, output int slot);
+    copy_harq_job(queue, seq, first, slot);
+    repeat (4) step();
+    if (!dispatched[slot]) fail("job not dispatched on a free process");
+  endtask
+
+  task automatic abort_pending(input int queue, input int seq);
+    while (abort_busy) step();
+    abort_queue = QUEUE_W'(queue);
+    abort_seq   = SEQ_W'(seq);
+    abort_valid = 1'b1;
+    step();
+    abort_valid = 1'b0;
+    while (!abort_done) step();
+    step();
+    if (abort_status != ABORT_PENDING)
+      fail($sformatf("abort answered %0d, pending expected", abort_status));
+    step();
+  endtask
+
+  task automatic finish_job(input int slot);
+    end_job(slot);
+    commit_at = -1;
+    commit_and_free(slot);
+    repeat (6) step();
+  endtask
+
+  // a combining job copied now is checked against the table at once
+  task automatic expect_combine(input int queue, input int seq, input bit rejected,
+                                input string what);
+    int slot;
+    copy_harq_job(queue, seq, 1'b0, slot);
+    repeat (10) step();
+    if (rejected && (dispatched[slot] || !slot_rejected[slot]))
+      fail($sformatf("%s: combining job not rejected as HARQ invalid", what));
+    if (!rejected && (!dispatched[slot] || slot_rejected[slot]))
+      fail($sformatf("%s: combining job not dispatched", what));
+    commit_at = -1;
+    if (dispatched[slot]) end_job(slot);
+    commit_and_free(slot);
+    repeat (4) step();
+  endtask
+
+  // A job of the process copied after a dispatched first transmission is killed while it waits, or
+  // was aborted while pending, and commits ahead of the holder. The holder's completion must leave
+  // the process in the table.
+  task automatic later_kill_trial(input bit killed_first, input bit pending);
+    int holder;
+    int killed;
+    string how;
+    string kind;
+    string what;
+    how  = pick(pending, "aborted while pending", "killed while waiting");
+    kind = pick(killed_first, "first transmission", "combining job");
+    what = {how, " ", kind};
+    reset_lock();
+    copy_dispatched(0, 0, 1'b1, holder);
+    if (pending) begin
+      abort_pending(1, 0);
+      copy_harq_job(1, 0, killed_first, killed);
+      if (!slot_killed[killed]) fail("pending abort not met at the copy");
+    end else begin
+      copy_waiting(1, 0, killed_first, killed);
+      abort_job(1, 0);
+    end
+    commit_at = -1;
+    commit_and_free(killed);
+    repeat (4) step();
+    if (!in_table()) fail($sformatf("%s: process not entered", what));
+    if (committed_at[holder] >= 0) fail($sformatf("%s: holder committed first", what));
+
+    finish_job(holder);
+    if (!in_table()) fail($sformatf("%s: holder's completion removed the process", what));
+    expect_combine(2, 0, 1'b1, what);
+    if (!in_table()) fail($sformatf("%s: process left the table", what));
+    $display("%s after the holder's copy: process %s the table after the holder's record", what,
+             pick(in_table(), "stays in", "leaves"));
+  endtask
+
+  // a combining job copied between the holder and the killed job is turned away too
+  task automatic between_trial();
+    int holder;
+    int between;
+    int killed;
+    reset_lock();
+    copy_dispatched(0, 0, 1'b1, holder);
+    copy_waiting(1, 0, 1'b0, between);
+    copy_waiting(2, 0, 1'b1, killed);
+    abort_job(2, 0);
+    commit_at = -1;
+    commit_and_free(killed);
+    finish_job(holder);
+    repeat (6) step();
+    if (!in_table()) fail("combining job between: holder's completion removed the process");
+    if (dispatched[between] || !slot_rejected[between])
+      fail("combining job between the holder and the killed job not rejected");
+  endtask
+
+  // Two first transmissions come before the killed job, so neither removes the process. A third,
+  // copied after the killed job into the slot of the first, removes it.
+  task automatic chain_trial();
+    int first;
+    int second;
+    int killed;
+    int third;
+    reset_lock();
+    copy_dispatched(0, 0, 1'b1, first);
+    copy_waiting(1, 0, 1'b1, second);
+    copy_waiting(2, 0, 1'b1, killed);
+    abort_job(2, 0);
+    commit_at = -1;
+    commit_and_free(killed);
+    finish_job(first);
+    if (!in_table()) fail("chain: first transmission's completion removed the process");
+    if (!dispatched[second]) fail("chain: second first transmission not dispatched");
+    finish_job(second);
+    if (!in_table()) fail("chain: second first transmission's completion removed the process");
+    copy_dispatched(3, 0, 1'b1, third);
+    if (third != first) fail("chain: third first transmission not copied into a reused slot");
+    finish_job(third);
+    if (in_table()) fail("chain: later first transmission's completion kept the process");
+    expect_combine(0, 1, 1'b0, "chain");
+  endtask
+
+  // the killed job was copied before the first transmission, which therefore removes the process
+  task automatic earlier_kill_trial();
+    int holder;
+    int killed;
+    int first;
+    reset_lock();
+    copy_dispatched(0, 0, 1'b1, holder);
+    copy_waiting(1, 0, 1'b0, killed);
+    copy_waiting(2, 0, 1'b1, first);
+    abort_job(1, 0);
+    commit_at = -1;
+    commit_and_free(killed);
+    finish_job(holder);
+    if (!in_table()) fail("earlier kill: holder's completion removed the process");
+    if (!dispatched[first]) fail("earlier kill: first transmission not dispatched");
+    finish_job(first);
+    if (in_table()) fail("earlier kill: first transmission copied after the kill kept the process");
+    expect_combine(3, 0, 1'b0, "earlier kill");
+  endtask
+
+  // The killed job and the first transmission commit in consecutive cycles, in either order. The
+  // process ends in the table both ways.
+  task automatic back_to_back_trial(input bit killed_ahead);
+    int holder;
+    int killed;
+    int slots[2];
+    string what;
+    what = pick(killed_ahead, "killed job one cycle ahead", "killed job one cycle behind");
+    reset_lock();
+    copy_dispatched(0, 0, 1'b1, holder);
+    copy_waiting(1, 0, 1'b1, killed);
+    abort_job(1, 0);
+    end_job(holder);
+    repeat (2) step();
+    slots = killed_ahead ? '{killed, holder} : '{holder, killed};
+    committed_at[holder] = -1;
+    committed_at[killed] = -1;
+    for (int i = 0; i < 2; i++) begin
+      commit_pick = SLOT_W'(slots[i]);
+      commit_request = 1'b1;
+      step();
+    end
+    commit_request = 1'b0;
+    if (committed_at[slots[1]] != committed_at[slots[0]] + 1)
+      fail($sformatf("%s: commits not in consecutive cycles", what));
+    repeat (6) step();
+    if (!in_table()) fail($sformatf("%s: process not in the table", what));
+    for (int i = 0; i < 2; i++) begin
+      free_pick  = SLOT_W'(slots[i]);
+      free_valid = 1'b1;
+      step();
+      free_valid = 1'b0;
+    end
+    expect_combine(2, 0, 1'b1, what);
+  endtask
+
   initial begin
     calibrate();
     pending_abort_trial();
+    for (int pending = 0; pending < 2; pending++) begin
+      for (int killed_first = 0; killed_first < 2; killed_first++) begin
+        later_kill_trial(killed_first[0], pending[0]);
+      end
+    end
+    between_trial();
+    chain_trial();
+    earlier_kill_trial();
+    back_to_back_trial(1'b1);
+    back_to_back_trial(1'b0);
     for (int entered = 0; entered < 2; entered++) begin
       for (int placed = -2; placed <= 2; placed++) meet_trial(entered[0], placed);
     end
