@@ -97,6 +97,10 @@ module uln_harq_lock
   logic release_clear;
   logic [HARQ_PID_W-1:0] release_pid;
 
+  // jobs overtaken by the record of a later killed job of their process
+  logic [MAX_JOB_SLOTS-1:0] later_killed;
+  logic [MAX_JOB_SLOTS-1:0] release_overtaken;
+
   // table updates
   logic [ENTRIES-1:0] release_hit;
   logic [ENTRIES-1:0] clear_hit;
@@ -203,6 +207,26 @@ module uln_harq_lock
     end
   end
 
+  // A killed job can commit ahead of the earlier jobs of its process, because it needs no dispatch.
+  // Those jobs are marked so that a first transmission among them leaves the entry in the table,
+  // and a commit in the cycle of the killed job's release reads the mark through the bypass.
+  assign release_overtaken = (release_valid && release_enter) ? (earlier[release_slot] & SLOT_MASK)
+      : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      later_killed <= '0;
+    end else begin
+      for (int j = 0; j < MAX_JOB_SLOTS; j++) begin
+        if (copy_valid && copy_slot == SLOT_W'(j)) begin
+          later_killed[j] <= 1'b0;
+        end else if (release_overtaken[j]) begin
+          later_killed[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // the one-cycle hold behind an entry being written is not a full table
   assign full_event = (table_full && (commit_hold & slot_ready) != '0) || (full_wait != '0);
 
@@ -219,7 +243,8 @@ module uln_harq_lock
         release_slot <= commit_slot;
         release_enter <= slot_harq[commit_slot] && slot_killed[commit_slot];
         release_clear <= slot_harq[commit_slot] && slot_first[commit_slot]
-            && slot_decoded[commit_slot];
+            && slot_decoded[commit_slot]
+            && !(later_killed[commit_slot] || release_overtaken[commit_slot]);
         release_pid <= slot_pid[commit_slot];
       end
     end
