@@ -405,6 +405,78 @@ module uln_formal_harq_lock
     end
   end
 
+  // Every HARQ job that a later job of its process, killed, has committed ahead of is marked. The
+  // commit of a marked job leaves the process in the table unless a register clear names it.
+  logic [MAX_JOB_SLOTS-1:0] job_open;
+  logic [MAX_JOB_SLOTS-1:0] copied_before[MAX_JOB_SLOTS];
+  logic [MAX_JOB_SLOTS-1:0] overtaken;
+  logic [MAX_JOB_SLOTS-1:0] slot_is_harq;
+  logic commit_killed;
+  logic keep_release;
+  logic [HARQ_PID_W-1:0] keep_pid;
+  logic keep_present;
+  logic keep_expected;
+  logic [HARQ_PID_W-1:0] keep_expected_pid;
+  logic kept;
+
+  function automatic logic pid_in_table(logic [HARQ_PID_W-1:0] wanted);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      found |= entry_valid[e] && entry_pid[e] == wanted;
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+      slot_is_harq[s] = harq_job(slot_job[s]);
+    end
+  end
+
+  assign commit_killed = commit_valid && slot_is_harq[commit_pick] && slot_killed[commit_pick];
+  assign keep_present = pid_in_table(keep_pid);
+  assign kept = pid_in_table(keep_expected_pid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open <= '0;
+      overtaken <= '0;
+      keep_release <= 1'b0;
+      keep_pid <= '0;
+      keep_expected <= 1'b0;
+      keep_expected_pid <= '0;
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        copied_before[s] <= '0;
+      end
+    end else begin
+      job_open <= job_open & ~commit_now;
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        copied_before[s] <= copied_before[s] & ~commit_now;
+        if (commit_killed && copied_before[commit_pick][s] && slot_is_harq[s]
+            && slot_job[s].desc.harq_pid == slot_job[commit_pick].desc.harq_pid) begin
+          overtaken[s] <= 1'b1;
+        end
+      end
+      if (copy_valid) begin
+        job_open[fetch_slot] <= 1'b1;
+        copied_before[fetch_slot] <= job_open & ~commit_now;
+        overtaken[fetch_slot] <= 1'b0;
+      end
+      keep_release <= commit_valid && slot_is_harq[commit_pick] && overtaken[commit_pick];
+      keep_pid <= slot_job[commit_pick].desc.harq_pid;
+      keep_expected <= keep_release && keep_present
+          && !(clear_valid && HARQ_PID_W'(clear_pid) == keep_pid);
+      keep_expected_pid <= keep_pid;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && CHECKS[0] && keep_expected) begin
+      assert (kept);
+    end
+  end
+
   // A refused job holds no process and sits in no same-process or earlier-job set, so the lock
   // treats every other job as if it had never been posted. It is never turned away as HARQ invalid,
   // and its commit enters nothing in the table.

@@ -105,7 +105,11 @@ bind uln_job_fe uln_harq_hold_chk #(
     .record_valid(cpl_wr.req_valid),
     .record_slot(cpl_wr.req_slot),
     .commit_valid(u_harq_lock.commit_valid),
-    .commit_slot(u_harq_lock.commit_slot)
+    .commit_slot(u_harq_lock.commit_slot),
+    .slot_killed(u_harq_lock.slot_killed),
+    .entry_pid(harq_entry_pid),
+    .clear_valid(u_harq_lock.clear_valid),
+    .clear_pid(u_harq_lock.clear_pid)
 );
 
 `default_nettype wire

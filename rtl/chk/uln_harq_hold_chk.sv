@@ -37,7 +37,13 @@ module uln_harq_hold_chk
     input logic record_valid,
     input logic [SLOT_W-1:0] record_slot,
     input logic commit_valid,
-    input logic [SLOT_W-1:0] commit_slot
+    input logic [SLOT_W-1:0] commit_slot,
+    input logic [MAX_JOB_SLOTS-1:0] slot_killed,
+
+    // table contents and register clears
+    input logic [HARQ_PID_W-1:0] entry_pid[HARQ_INVALID_ENTRIES],
+    input logic clear_valid,
+    input logic [HARQ_PID_W-1:0] clear_pid
 );
 
   logic [MAX_JOB_SLOTS-1:0] harq_job;
@@ -188,6 +194,60 @@ module uln_harq_hold_chk
   a_refused_no_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       refused_commit[1] |-> (entry_valid & ~$past(entry_valid)) == '0);
+
+  // A commit of a HARQ job that a later job of its process, killed, has committed ahead of leaves
+  // the process in the table. The check runs in the cycle after its table update and skips a
+  // register clear of the process in the update cycle.
+  logic [MAX_JOB_SLOTS-1:0] overtaking;
+  logic [MAX_JOB_SLOTS-1:0] overtaken;
+  logic keep_release;
+  logic [HARQ_PID_W-1:0] keep_pid;
+  logic keep_present;
+  logic keep_cleared;
+  logic keep_expected;
+  logic [HARQ_PID_W-1:0] keep_expected_pid;
+  logic kept;
+  logic commit_killed;
+
+  function automatic logic in_table(logic [HARQ_PID_W-1:0] wanted);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < HARQ_INVALID_ENTRIES; e++) begin
+      found |= entry_valid[e] && entry_pid[e] == wanted;
+    end
+    return found;
+  endfunction
+
+  assign commit_killed = commit_valid && harq_job[commit_slot] && slot_killed[commit_slot];
+  assign overtaking = commit_killed ? earlier_of(pid[commit_slot], commit_slot) : '0;
+  assign keep_present = in_table(keep_pid);
+  assign keep_cleared = clear_valid && clear_pid == keep_pid;
+  assign kept = in_table(keep_expected_pid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overtaken <= '0;
+      keep_release <= 1'b0;
+      keep_pid <= '0;
+      keep_expected <= 1'b0;
+      keep_expected_pid <= '0;
+    end else begin
+      for (int s = 0; s < MAX_JOB_SLOTS; s++) begin
+        if (copy_valid && copy_slot == SLOT_W'(s)) begin
+          overtaken[s] <= 1'b0;
+        end else if (overtaking[s]) begin
+          overtaken[s] <= 1'b1;
+        end
+      end
+      keep_release <= commit_valid && harq_job[commit_slot] && overtaken[commit_slot];
+      keep_pid <= pid[commit_slot];
+      keep_expected <= keep_release && keep_present && !keep_cleared;
+      keep_expected_pid <= keep_pid;
+    end
+  end
+
+  a_harq_overtaken_keeps_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) keep_expected |-> kept);
 
   // every commit the lock sees is followed by its record's request in the next cycle
   a_harq_commit_request :
