@@ -44,6 +44,14 @@ bind uln_job_table uln_fe_cover_abort u_fe_cover_abort (
     .pending_valid(pending_valid)
 );
 
+bind uln_harq_lock uln_fe_cover_lock u_fe_cover_lock (
+    .clk(clk),
+    .rst_n(rst_n),
+    .first_done(commit_valid && slot_harq[commit_slot] && slot_first[commit_slot]
+        && slot_decoded[commit_slot]),
+    .first_overtaken(commit_overtaken)
+);
+
 bind uln_completion uln_fe_cover_cpl u_fe_cover_cpl (
     .clk(clk),
     .rst_n(rst_n),

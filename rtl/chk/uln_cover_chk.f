@@ -1,5 +1,6 @@
 rtl/chk/uln_fe_cover.sv
 rtl/chk/uln_fe_cover_abort.sv
+rtl/chk/uln_fe_cover_lock.sv
 rtl/chk/uln_fe_cover_cpl.sv
 rtl/chk/uln_fe_cover_irq.sv
 rtl/chk/uln_seg_cover.sv

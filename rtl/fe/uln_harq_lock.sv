@@ -100,6 +100,7 @@ module uln_harq_lock
   // jobs overtaken by the record of a later killed job of their process
   logic [MAX_JOB_SLOTS-1:0] later_killed;
   logic [MAX_JOB_SLOTS-1:0] release_overtaken;
+  logic commit_overtaken;
 
   // table updates
   logic [ENTRIES-1:0] release_hit;
@@ -212,6 +213,7 @@ module uln_harq_lock
   // and a commit in the cycle of the killed job's release reads the mark through the bypass.
   assign release_overtaken = (release_valid && release_enter) ? (earlier[release_slot] & SLOT_MASK)
       : '0;
+  assign commit_overtaken = later_killed[commit_slot] || release_overtaken[commit_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,8 +245,7 @@ module uln_harq_lock
         release_slot <= commit_slot;
         release_enter <= slot_harq[commit_slot] && slot_killed[commit_slot];
         release_clear <= slot_harq[commit_slot] && slot_first[commit_slot]
-            && slot_decoded[commit_slot]
-            && !(later_killed[commit_slot] || release_overtaken[commit_slot]);
+            && slot_decoded[commit_slot] && !commit_overtaken;
         release_pid <= slot_pid[commit_slot];
       end
     end
