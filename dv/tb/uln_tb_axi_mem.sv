@@ -126,7 +126,7 @@ module uln_tb_axi_mem
           bus.rvalid <= 1'b1;
           bus.rid <= AXI_ID_W'(id);
           bus.rdata <= mem.read_line(addr >> 6);
-          bus.rresp <= burst.hold >= 0 && !last ? 2'b00 : burst.resp;
+          bus.rresp <= burst.hold >= 0 ? mem.hold_read_resp(burst.hold, burst.beat) : burst.resp;
           bus.rlast <= last;
         end else begin
           if (id >= 0) mem.stalled_beats++;

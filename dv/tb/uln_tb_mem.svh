@@ -54,6 +54,9 @@ class uln_tb_hold;
   longint unsigned hi;
   logic [1:0] resp;
 
+  // beat of a held read that carries resp, the last one when negative
+  int error_beat = -1;
+
   // filled in by the memory model
   bit matched;
   bit waiting;
@@ -247,8 +250,8 @@ class uln_tb_mem;
   endfunction
 
   // held responses
-  // a read burst taken by a hold answers OKAY on every beat but its last, which carries resp, so
-  // that one beat places the error in a chosen cycle
+  // a read burst taken by a hold answers OKAY on every beat but one, its last unless error_beat
+  // names another, which carries resp, so that one beat places the error in a chosen cycle
   function uln_tb_hold add_hold(bit write, int id, longint unsigned lo, longint unsigned hi,
                                 logic [1:0] resp);
     uln_tb_hold hold = new();
@@ -274,6 +277,12 @@ class uln_tb_mem;
       return i;
     end
     return -1;
+  endfunction
+
+  function logic [1:0] hold_read_resp(int index, int beat);
+    uln_tb_hold hold = holds[index];
+    int carrier = hold.error_beat >= 0 ? hold.error_beat : hold.beats - 1;
+    return beat == carrier ? hold.resp : 2'b00;
   endfunction
 
   function void hold_waits(int index);
