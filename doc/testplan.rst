@@ -447,6 +447,31 @@ bare build or the build without retry.
      - The delays from an LLR read error and from an ABORT write to the job table are measured first. Aborts are then swept over 13 steps around the error's cycle, and each job must complete with the status of the cause that reached the job table first (probe), aborted when both arrive in one cycle, and every abort must answer killed. At least one step must put both in one cycle.
      -
      - an abort and an error response of one job in the same cycle
+   * - ``tb_abort_error_llr``
+     - 32
+     - A decode job with A = 64, Qm 2 and G = 40 has its LLR buffer in one 64-byte word, so its LLR read is one beat. That beat is held and answered with SLVERR, and an ABORT of the job arrives d cycles after the beat's R handshake, for d from -7 to 6 with one job per value, on a quiet bus. Both events are scheduled ahead and measured at the ports, and the measured d must be the planned one. CPL_CTRL.ENABLE is clear from the post until the abort has its outcome, so the record cannot be issued before it. ABORT_STATUS must read killed, the record must carry status aborted for d of 0 or less and bus error for d of 1 or more, every job gets exactly one record, and a job on another ring after each step must match the model. The d, both cycles and the status of every step are printed.
+     -
+     - an abort and an error response of one job, the first cause deciding
+   * - ``tb_abort_error_llr_beats``
+     - 32
+     - The sweep of ``tb_abort_error_llr`` on the first LLR burst of the case vector with the most LLR bytes, which must have more than one beat. The hold answers SLVERR on the first beat and OKAY on the others, and d counts from the handshake of the last beat, where a read burst's error response is taken.
+     -
+     - an error on a beat before the last of a read burst
+   * - ``tb_abort_error_payload``
+     - 32
+     - The sweep of ``tb_abort_error_llr`` on the write response of the first payload burst of a decode job, answered with SLVERR on B.
+     -
+     - an abort and a write error response of one job
+   * - ``tb_abort_error_harq_read``
+     - 32
+     - The sweep of ``tb_abort_error_llr`` on the first soft-buffer read of a combining job on process 60, with SLVERR on its last beat. Every record must also carry HARQ_INVALID, and the invalid-process table must hold process 60 after each step and be empty after a HARQ_INV_CLEAR of it. After the sweep a first transmission and a combining job on process 61 must match the model, soft buffer included.
+     -
+     - an abort and an error response on the HARQ master
+   * - ``tb_abort_error_harq_write``
+     - 32
+     - The sweep and checks of ``tb_abort_error_harq_read`` on the write response of the first soft-buffer write of a first transmission on process 60, answered with DECERR on B.
+     -
+     - an abort and an error response of the HARQ write-back
    * - ``tb_r13_reuse``
      - 32
      - A job on ring 2 completes, and three more move the ring so that a new job lands on its ring index. An abort of the completed job's sequence number must be refused, first while the new job is held unfetched by QUIESCE and then while it is in a slot behind slow reads. No pending-abort entry is left, and the new jobs match the model.
