@@ -619,7 +619,8 @@ netlists named by ``SYN_CORE_NETLIST`` and ``SYN_REST_NETLIST``.
 synthesized and after the same buffering, and the second figure and its
 reset section decide whether it passes. ``make synth-top-rest`` is judged
 the same way on its netlist as synthesized, where the ``rst_n`` port still
-drives a few hundred loads unbuffered, so its reset figure is pessimistic.
+drives its loads unbuffered (371 at 13 lanes), so its reset figure is
+pessimistic.
 The procedures
 shared by the reports are in ``syn/report_procs.tcl``.
 

@@ -62,8 +62,8 @@ its response back until the test releases it. A held read is ready from its
 address handshake and a held write once its last data beat is in. A released
 burst is answered at the cycle the test names, ahead of every other burst
 and regardless of the valid probability, and a held read goes out one beat
-per cycle with OKAY on every beat but the last, which carries the hold's
-response. Two holds released as a pair place the write response and the
+per cycle with OKAY on every beat but one, the last unless the test names
+another, which carries the hold's response. Two holds released as a pair place the write response and the
 read's last beat a chosen number of cycles apart, so an error on each can
 be brought to the data master in one cycle. The model also keeps the cycle
 in which each write address is first presented, before it is accepted.
@@ -444,9 +444,9 @@ bare build or the build without retry.
      - R5 (abort at the commit point)
    * - ``tb_abort_error_cycle``
      - 32
-     - The delays from an LLR read error and from an ABORT write to the job table are measured first. Aborts are then swept over 13 steps around the error's cycle, and each job must complete with the status of the cause that reached the job table first (probe), aborted when both arrive in one cycle, and every abort must answer killed. At least one step must put both in one cycle.
+     - The delays from an LLR read error and from an ABORT write to the job table are measured first. Aborts are then swept over 13 steps around the error's cycle, and each job must complete with bus error when the error reached the job table (probe) before the three decision cycles of the abort, which end in the cycle of its kill, and aborted otherwise, and every abort must answer killed. At least one step must put the error in the decision cycles.
      -
-     - an abort and an error response of one job in the same cycle
+     - an error response that reaches the job table while an abort of its job is decided
    * - ``tb_abort_error_llr``
      - 32
      - A decode job with A = 64, Qm 2 and G = 40 has its LLR buffer in one 64-byte word, so its LLR read is one beat. That beat is held and answered with SLVERR, and an ABORT of the job arrives d cycles after the beat's R handshake, for d from -7 to 6 with one job per value, on a quiet bus. Both events are scheduled ahead and measured at the ports, and the measured d must be the planned one. CPL_CTRL.ENABLE is clear from the post until the abort has its outcome, so the record cannot be issued before it. ABORT_STATUS must read killed, the record must carry status aborted for d of 0 or less and bus error for d of 1 or more, every job gets exactly one record, and a job on another ring after each step must match the model. The d, both cycles and the status of every step are printed.
@@ -1233,7 +1233,7 @@ cases.
    * - an abort and its job's completion write
      - ``tb_abort_race``, ``fe_abort_commit_meet``, ``tb_spec_record_hold``, ``tb_meet_cpl_disable``
    * - an abort and an error response of the same job
-     - ``tb_abort_error_cycle``
+     - ``tb_abort_error_llr``, ``tb_abort_error_llr_beats``, ``tb_abort_error_payload``, ``tb_abort_error_harq_read``, ``tb_abort_error_harq_write``, ``tb_abort_error_cycle``, ``fe_abort_error_meet``
    * - an ABORT write and a read of ABORT_STATUS
      - ``tb_meet_write_read``
    * - an abort naming a sequence number whose ring index was reused, or across the wrap

@@ -360,7 +360,9 @@
     join_none
   endtask
 
-  // an abort and an error response of one job reach the job table in the same cycle
+  // an error response of one job reaches the job table while an abort of it is decided
+  // The decision takes three cycles and ends in the cycle of the abort's kill, and an error that
+  // lands in any of them came from a response in or after the ABORT write's cycle.
   task automatic test_abort_error_cycle();
     uln_tb_vec vec = small_vector(1);
     int error_delay = -1;
@@ -428,21 +430,21 @@
       env.wait_cycles(4);
       job.expect_kind = EXPECT_STATUS;
       job.blocks_exact = 1;
-      if (error_at != 0 && (abort_at == 0 || error_at < abort_at)) begin
+      if (error_at != 0 && (abort_at == 0 || error_at + 2 < abort_at)) begin
         job.exp_status = int'(hdr("ULN_ST_BUS_ERROR"));
         error_first++;
       end else begin
         job.exp_status = int'(hdr("ULN_ST_ABORTED"));
-        if (error_at != 0 && error_at == abort_at) same++;
+        if (error_at != 0 && error_at <= abort_at) same++;
         else abort_first++;
       end
       env.wait_job(job);
       env.data_mem.rules.delete();
       env.wait_cycles(100);
     end
-    $display("abort race: %0d aborts first, %0d in the error's cycle, %0d errors first", abort_first,
-             same, error_first);
-    env.check(same != 0, "abort race: no step put the abort in the error's cycle");
+    $display("abort race: %0d aborts first, %0d errors during the decision, %0d errors first",
+             abort_first, same, error_first);
+    env.check(same != 0, "abort race: no step put the error in the abort's decision cycles");
   endtask
 
   // a read and a write error response of one slot in the same cycle complete the job once
