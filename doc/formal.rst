@@ -215,7 +215,7 @@ each proof's run time only. Sizes not listed are the module defaults.
      - as above
      - abc pdr
      - unbounded
-     - proved in 111 s
+     - proved in 111 to 132 s
      - ``a_abort_over_bus_kill``, ``a_bus_kill_kept`` and
        ``a_abort_same_cycle_wins`` in ``rtl/chk/uln_fe_chk.sv``
    * - A HARQ process is never combined by two jobs at once, no combining
