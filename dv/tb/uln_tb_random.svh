@@ -25,6 +25,7 @@ class uln_tb_random_item;
   int status = -1;
   bit error_hit;
   string allowed;
+  bit kept_entry;
 
   function new(uln_tb_job job);
     this.job = job;
@@ -145,14 +146,29 @@ class uln_tb_random_board;
       if (!earlier.landed) return 2;
       if (earlier.status == aborted || earlier.status == bus_error || earlier.status == invalid)
         return 1;
-      if (earlier.first()) return 0;
+      if (earlier.first()) return earlier.kept_entry;
+    end
+    return 0;
+  endfunction
+
+  // A transmission of the chain after this one that already has a record as aborted or bus error.
+  // The chain order is the copy order, because each transmission is posted only once the one
+  // before it is in a slot or has completed, so such a job was copied after this one.
+  function bit killed_behind(uln_tb_random_item item);
+    int aborted = int'(hdr("ULN_ST_ABORTED"));
+    int bus_error = int'(hdr("ULN_ST_BUS_ERROR"));
+    for (uln_tb_random_item later = item.later; later != null; later = later.later) begin
+      if (harq_job(later) && later.landed && (later.status == aborted || later.status == bus_error))
+        return 1;
     end
     return 0;
   endfunction
 
   // The transmissions before a combining job decide whether its process is invalid when it is
   // dispatched. A later transmission killed while this job runs or waits may enter the process
-  // first, and the dispatch, which the ports do not show, then decides between the two.
+  // first, and the dispatch, which the ports do not show, then decides between the two. A first
+  // transmission whose record came after such a kill has left the process in the table, so the
+  // combining jobs behind it complete HARQ invalid.
   function void resolve(uln_tb_random_item item, int status);
     uln_tb_job job = item.job;
     int model = int'(job.vec.expected["status"]);
@@ -202,11 +218,17 @@ class uln_tb_random_board;
       job.blocks_exact = status == bus_error;
     end
 
-    // invalid-process table in the order the records are issued
+    // Invalid-process table in the order the records are issued. A first transmission does not
+    // remove its process while a job copied after it has a record as aborted or bus error.
     if (harq_job(item)) begin
       if (status == aborted || status == bus_error) invalid_table[pid] = 1;
-      else if (item.first() && status == model && decodes && !item.error_hit)
-        invalid_table.delete(pid);
+      else if (item.first() && status == model && decodes && !item.error_hit) begin
+        item.kept_entry = killed_behind(item);
+        if (!item.kept_entry) invalid_table.delete(pid);
+        else if (trace)
+          $display("[%0d] record of %s leaves process %0d in the table", env.cycle(), job.name(),
+                   pid);
+      end
     end
   endfunction
 endclass
