@@ -590,7 +590,8 @@
   endtask
 
   // A combining job killed while it waits for its process enters the process, even though the
-  // holder is a first transmission still writing. The holder's record then clears the entry.
+  // holder is a first transmission still writing. The killed job was copied after the holder, so
+  // the holder's record leaves the entry whichever of the two records comes first.
   task automatic test_spec_harq_wait_kill();
     uln_tb_vec pair[$];
     uln_tb_job holder;
@@ -626,10 +627,8 @@
     env.drain(200_000, "holder after the kill");
     env.harq_mem.set_quiet();
 
-    // the holder's record clears the entry only if the kill entered it first
-    if (waiting.cpl_index < holder.cpl_index)
-      harq_table('{}, "after the holder's first transmission completed");
-    else harq_table('{pid}, "with the killed job's record after the holder's");
+    harq_table('{pid}, $sformatf("after the holder's record %0d and the killed job's record %0d",
+                                 holder.cpl_index, waiting.cpl_index));
   endtask
 
   // invalid-process table by position, -1 for a free one
