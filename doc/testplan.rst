@@ -767,6 +767,36 @@ bare build or the build without retry.
      - A first transmission on process 50 (no reports, one payload beat) with its combining job waiting in another ring. The payload write response is held, the data master's address channel is stopped, and a job on process 51 is posted until its payload address is presented. The payload response is then released, so the record is issued while its address cannot be presented. The combining job must read the process before any completion address appears, and the read must fall after the holder's last response and before its record address. All three jobs must match the model, the window count must be non-zero and the invalid-process table must stay empty.
      - combining job dispatched between the holder's record issue and its record address
      - HARQ ownership (the hold ends at the issue of the record)
+   * - ``tb_kill_order_waiting``
+     - 32
+     - A first transmission on process 30 (BG1, A = 640, Zc 32, Qm 2) has its soft-buffer write responses held at the memory while a first transmission of another transport block (A = 320, Zc 16) on process 30 is copied into a slot and aborted (outcome killed). The killed job must complete aborted with HARQ_INVALID set while the holder is still open, without moving data, and the table then holds 30. Once the responses are released the holder matches the model, and the table still holds 30 because the killed job was copied after the holder. The retransmission posted after both records must complete HARQ invalid with BLOCKS 0, move no data and make no HARQ burst, the soft buffer must still hold the holder's model values, and the table holds 30.
+     -
+     - HARQ ownership (a first transmission's record after a kill of a job copied after it)
+   * - ``tb_kill_order_pending``
+     - 32
+     - The case of ``tb_kill_order_waiting`` with the second first transmission posted while CONTROL.ENABLE is clear and aborted while pending (ring SEQ unchanged, table empty). With CONTROL.ENABLE set again it is copied while the holder is open, and it must complete aborted and enter process 30 without waiting for the holder.
+     -
+     - HARQ ownership (a job aborted while pending and copied while another job holds its process)
+   * - ``tb_kill_order_combining``
+     - 32
+     - The case of ``tb_kill_order_waiting`` with the killed job a combining job of the holder's transport block. A combining job posted after both records must complete HARQ invalid.
+     -
+     - HARQ ownership (a first transmission's record after a kill of a job copied after it)
+   * - ``tb_kill_order_between``
+     - 32
+     - While the holder of ``tb_kill_order_waiting`` is open, a combining job of its transport block is copied into a slot, and then a first transmission of another transport block in a third ring is copied and killed. The killed job's record comes first. The combining job, dispatched after the holder's record, must complete HARQ invalid with BLOCKS 0, move no data and make no HARQ burst, the holder's soft buffer must be left as the model wrote it, and the table holds 30.
+     -
+     - HARQ ownership (combining jobs copied between a first transmission and a killed job)
+   * - ``tb_kill_order_alone``
+     - 32
+     - Process 30 enters the table through an LLR read error on a first transmission (bus error, HARQ_INVALID set). A first transmission alone on the process then matches the model with status OK and removes the entry, and its combining job matches the model, soft buffer included.
+     -
+     - HARQ ownership (a first transmission removes an entry)
+   * - ``tb_kill_order_later_first``
+     - 32
+     - A first transmission holds process 30 with its soft-buffer write responses held. A first transmission waiting behind it is killed after a first transmission of another transport block has been copied behind both. The later first transmission waits for the holder, matches the model with status OK and removes process 30, and a combining job after it matches the model.
+     -
+     - HARQ ownership (a first transmission copied after a killed job removes the entry)
    * - ``tb_compand_combine``
      - 32
      - In each of formats 0, 1 and 2, first transmissions followed by combining transmissions on several processes, one RV twice and RV 0 then RV 2, with random ready and latency on both masters.
@@ -884,7 +914,7 @@ bare build or the build without retry.
      - mixed traffic
    * - ``tb_random_1`` to ``tb_random_3``
      - 32
-     - ``stress.vec`` (``make random-cases``, 18 HARQ chains of two to four transmissions with the RV drawn per transmission, 32 decodes and 16 encodes over both base graphs and every lifting-size set up to Zc 32) three times over, in four rounds on all eight rings of 8 entries, with simulator seeds 11, 23 and 37. Each round draws ARB_MODE, the weights and the ready (55 to 90 percent) and latency (up to 64) of both masters, and draws them again partway through. AXI-Lite accesses keep the driver's random phase order and response delays, with two threads (posting and aborts) sharing the port. About one job in five is aborted right after posting, after a random delay, after its first input read or after its first soft-buffer write, and one in seven gets SLVERR or DECERR on a burst of its LLR, CSI, payload, report or soft-buffer range. A later transmission is posted once the earlier one has passed SEQ, or once it has completed, at random and always where a soft-buffer error or a kill would leave the order of the two open. Once per round QUIESCE is set in mid-traffic, and a job posted under it is aborted. Every record is held to the status its fate allows (the model's, bus error after an error response, aborted after a killed or pending abort, HARQ invalid behind a killed transmission of its process), and decoded jobs are compared with the model, soft buffer included unless the next transmission may already have overwritten it. Abort outcomes must agree with the status, pending-aborted and HARQ-invalid jobs move no data and HARQ-invalid jobs report BLOCKS 0, no write to a job's buffers or soft blocks is presented or answered after its record address, the invalid-process table is compared and cleared at the end of every round, nothing is presented for 3,000 cycles under QUIESCE, and every descriptor completes once.
+     - ``stress.vec`` (``make random-cases``, 18 HARQ chains of two to four transmissions with the RV drawn per transmission, 32 decodes and 16 encodes over both base graphs and every lifting-size set up to Zc 32) three times over, in four rounds on all eight rings of 8 entries, with simulator seeds 11, 23 and 37. Each round draws ARB_MODE, the weights and the ready (55 to 90 percent) and latency (up to 64) of both masters, and draws them again partway through. AXI-Lite accesses keep the driver's random phase order and response delays, with two threads (posting and aborts) sharing the port. About one job in five is aborted right after posting, after a random delay, after its first input read or after its first soft-buffer write, and one in seven gets SLVERR or DECERR on a burst of its LLR, CSI, payload, report or soft-buffer range. A later transmission is posted once the earlier one has passed SEQ, or once it has completed, at random and always where a soft-buffer error or a kill would leave the order of the two open. Once per round QUIESCE is set in mid-traffic, and a job posted under it is aborted. Every record is held to the status its fate allows (the model's, bus error after an error response, aborted after a killed or pending abort, HARQ invalid behind a killed transmission of its process, and behind a first transmission whose record came after the kill of a later transmission of its process), and decoded jobs are compared with the model, soft buffer included unless the next transmission may already have overwritten it. Abort outcomes must agree with the status, pending-aborted and HARQ-invalid jobs move no data and HARQ-invalid jobs report BLOCKS 0, no write to a job's buffers or soft blocks is presented or answered after its record address, the invalid-process table is compared and cleared at the end of every round (a first transmission whose record came after such a kill leaves its process there), nothing is presented for 3,000 cycles under QUIESCE, and every descriptor completes once.
      -
      - random mixed traffic with aborts, bus errors and backpressure
    * - ``tb_random_order``
@@ -1004,7 +1034,7 @@ bare build or the build without retry.
      - CYCLES field
    * - ``tb_spec_harq_wait_kill``
      - 32
-     - A combining job waiting for process 28, held by a first transmission with HARQ write responses 3,000 cycles late, is aborted (outcome killed). It must complete aborted and enter the process, and the holder's record clears the entry only if it comes after the killed job's.
+     - A combining job waiting for process 28, held by a first transmission with HARQ write responses 3,000 cycles late, is aborted (outcome killed). It must complete aborted and enter the process, and the table must still hold 28 after both records, because the killed job was copied after the holder.
      -
      - abort of a job waiting for its process
    * - ``tb_spec_harq_inv_positions``
