@@ -11,22 +11,22 @@
     endcase
   endtask
 
-  // two transport blocks of harq.vec, each a first transmission and its retransmission, both BG1
-  // with Qm 2 and one block at Zc 32 and 16
-  function void kill_vectors(ref uln_tb_vec first_block[$], ref uln_tb_vec second_block[$]);
-    harq_vectors("harq.vec", 10, first_block);
-    harq_vectors("harq.vec", 1, second_block);
-    env.check(first_block.size() == 2 && second_block.size() == 2, $sformatf(
+  // two transport blocks of harq.vec, each a first transmission and its retransmission, both one
+  // BG1 block at Qm 2, Zc 32 and Zc 16
+  function void kill_vectors(ref uln_tb_vec first_pair[$], ref uln_tb_vec second_pair[$]);
+    harq_vectors("harq.vec", 10, first_pair);
+    harq_vectors("harq.vec", 1, second_pair);
+    env.check(first_pair.size() == 2 && second_pair.size() == 2, $sformatf(
               "harq.vec holds %0d and %0d jobs on processes 10 and 1, pairs expected",
-              first_block.size(), second_block.size()));
-    env.check(first_block[0].get("harq_first") != 0 && first_block[1].get("harq_first") == 0 &&
-              second_block[0].get("harq_first") != 0 && second_block[1].get("harq_first") == 0,
+              first_pair.size(), second_pair.size()));
+    env.check(first_pair[0].get("harq_first") != 0 && first_pair[1].get("harq_first") == 0 &&
+              second_pair[0].get("harq_first") != 0 && second_pair[1].get("harq_first") == 0,
               "harq.vec processes 10 and 1 are not a first transmission and a retransmission each");
-    env.check(first_block[0].get("bg2") == 0 && second_block[0].get("bg2") == 0 &&
-              first_block[0].get("qm") == 2 && second_block[0].get("qm") == 2 &&
-              first_block[0].c == 1 && second_block[0].c == 1,
+    env.check(first_pair[0].get("bg2") == 0 && second_pair[0].get("bg2") == 0 &&
+              first_pair[0].get("qm") == 2 && second_pair[0].get("qm") == 2 &&
+              first_pair[0].c == 1 && second_pair[0].c == 1,
               "harq.vec processes 10 and 1 are not single BG1 blocks at Qm 2");
-    env.check(first_block[0].expected["status"] == int'(hdr("ULN_ST_OK")),
+    env.check(first_pair[0].expected["status"] == int'(hdr("ULN_ST_OK")),
               "the model does not decode the first transmission on process 10 with status OK");
   endfunction
 
@@ -88,33 +88,35 @@
   // A combining job refused as HARQ invalid has BLOCKS 0, reads no input, writes no output and
   // makes no HARQ burst on its process after the holder's record.
   function void kill_check_refused(uln_tb_job job, longint unsigned since);
+    longint unsigned first_read = harq_first_burst(job, 0, since);
+    longint unsigned first_write = harq_first_burst(job, 1, since);
     env.check(job.done && env.field(job, "blocks") == 0, $sformatf(
               "%s: BLOCKS %0d, 0 expected for HARQ invalid", job.name(), env.field(job, "blocks")));
     env.check(!moved_data(job), $sformatf("%s moved data", job.name()));
-    env.check(harq_first_burst(job, 0, since) == 0 && harq_first_burst(job, 1, since) == 0,
-              $sformatf("%s: HARQ read at cycle %0d and write at cycle %0d on its process",
-                        job.name(), harq_first_burst(job, 0, since), harq_first_burst(job, 1, since)));
+    env.check(first_read == 0 && first_write == 0, $sformatf(
+              "%s: HARQ read at cycle %0d and write at cycle %0d on its process", job.name(),
+              first_read, first_write));
   endfunction
 
-  // B, a first transmission of a new transport block, is killed while it waits for the process
-  // that A holds. A's record comes after B's, and the retransmission C must find the process
-  // invalid and leave A's soft buffer as it is.
+  // A first transmission of a new transport block is killed while it waits for the process, so the
+  // holder's record comes after the kill. The retransmission must then find the process invalid
+  // and leave the holder's soft buffer as it is.
   task automatic test_kill_order_waiting();
-    uln_tb_vec first_block[$];
-    uln_tb_vec second_block[$];
+    uln_tb_vec first_pair[$];
+    uln_tb_vec second_pair[$];
     uln_tb_job holder;
     uln_tb_job killed;
     uln_tb_job retransmission;
     uln_tb_hold hold;
     int pid = 30;
 
-    kill_vectors(first_block, second_block);
-    harq_start(first_block[0]);
-    holder = harq_job(first_block[0], 0, pid, "first transmission holding the process");
-    killed = harq_job(second_block[0], 1, pid, "new first transmission killed while it waits");
+    kill_vectors(first_pair, second_pair);
+    harq_start(first_pair[0]);
+    holder = harq_job(first_pair[0], 0, pid, "first transmission holding the process");
+    killed = harq_job(second_pair[0], 1, pid, "new first transmission killed while it waits");
     harq_expect_kill(killed, int'(hdr("ULN_ST_ABORTED")));
     killed.no_data = 1;
-    retransmission = harq_job(second_block[1], 2, pid, "retransmission after both records");
+    retransmission = harq_job(second_pair[1], 2, pid, "retransmission after both records");
     harq_expect_invalid(retransmission);
 
     kill_hold(holder, hold);
@@ -137,11 +139,12 @@
     env.drain(100_000, "kill while waiting");
   endtask
 
-  // B is posted with fetch stopped and aborted while pending. Once fetch resumes it is copied
-  // while A holds the process, and completes and enters the process without waiting for A.
+  // The new first transmission is posted with fetch stopped and aborted while pending. Once fetch
+  // resumes it is copied while the holder is open, and completes and enters the process without
+  // waiting for the holder.
   task automatic test_kill_order_pending();
-    uln_tb_vec first_block[$];
-    uln_tb_vec second_block[$];
+    uln_tb_vec first_pair[$];
+    uln_tb_vec second_pair[$];
     uln_tb_job holder;
     uln_tb_job killed;
     uln_tb_job retransmission;
@@ -149,13 +152,13 @@
     bit [31:0] value;
     int pid = 30;
 
-    kill_vectors(first_block, second_block);
-    harq_start(first_block[0]);
-    holder = harq_job(first_block[0], 0, pid, "first transmission holding the process");
-    killed = harq_job(second_block[0], 1, pid, "new first transmission aborted while pending");
+    kill_vectors(first_pair, second_pair);
+    harq_start(first_pair[0]);
+    holder = harq_job(first_pair[0], 0, pid, "first transmission holding the process");
+    killed = harq_job(second_pair[0], 1, pid, "new first transmission aborted while pending");
     harq_expect_kill(killed, int'(hdr("ULN_ST_ABORTED")));
     killed.no_data = 1;
-    retransmission = harq_job(second_block[1], 2, pid, "retransmission after both records");
+    retransmission = harq_job(second_pair[1], 2, pid, "retransmission after both records");
     harq_expect_invalid(retransmission);
 
     kill_hold(holder, hold);
@@ -183,23 +186,23 @@
     env.drain(100_000, "pending abort behind a holder");
   endtask
 
-  // the same order with B a combining job of A's transport block
+  // the same order with the killed job a combining job of the holder's transport block
   task automatic test_kill_order_combining();
-    uln_tb_vec first_block[$];
-    uln_tb_vec second_block[$];
+    uln_tb_vec first_pair[$];
+    uln_tb_vec second_pair[$];
     uln_tb_job holder;
     uln_tb_job killed;
     uln_tb_job retransmission;
     uln_tb_hold hold;
     int pid = 30;
 
-    kill_vectors(first_block, second_block);
-    harq_start(first_block[0]);
-    holder = harq_job(first_block[0], 0, pid, "first transmission holding the process");
-    killed = harq_job(first_block[1], 1, pid, "combining job killed while it waits");
+    kill_vectors(first_pair, second_pair);
+    harq_start(first_pair[0]);
+    holder = harq_job(first_pair[0], 0, pid, "first transmission holding the process");
+    killed = harq_job(first_pair[1], 1, pid, "combining job killed while it waits");
     harq_expect_kill(killed, int'(hdr("ULN_ST_ABORTED")));
     killed.no_data = 1;
-    retransmission = harq_job(first_block[1], 2, pid, "combining job after both records");
+    retransmission = harq_job(first_pair[1], 2, pid, "combining job after both records");
     harq_expect_invalid(retransmission);
 
     kill_hold(holder, hold);
@@ -225,20 +228,20 @@
   // A combining job copied between the holder and the killed job waits for the holder, and once
   // dispatched finds the process invalid.
   task automatic test_kill_order_between();
-    uln_tb_vec first_block[$];
-    uln_tb_vec second_block[$];
+    uln_tb_vec first_pair[$];
+    uln_tb_vec second_pair[$];
     uln_tb_job holder;
     uln_tb_job between;
     uln_tb_job killed;
     uln_tb_hold hold;
     int pid = 30;
 
-    kill_vectors(first_block, second_block);
-    harq_start(first_block[0]);
-    holder = harq_job(first_block[0], 0, pid, "first transmission holding the process");
-    between = harq_job(first_block[1], 1, pid, "combining job copied before the killed job");
+    kill_vectors(first_pair, second_pair);
+    harq_start(first_pair[0]);
+    holder = harq_job(first_pair[0], 0, pid, "first transmission holding the process");
+    between = harq_job(first_pair[1], 1, pid, "combining job copied before the killed job");
     harq_expect_invalid(between);
-    killed = harq_job(second_block[0], 2, pid, "new first transmission killed while it waits");
+    killed = harq_job(second_pair[0], 2, pid, "new first transmission killed while it waits");
     harq_expect_kill(killed, int'(hdr("ULN_ST_ABORTED")));
     killed.no_data = 1;
 
@@ -264,25 +267,25 @@
 
   // a first transmission alone removes an entry made by an earlier kill
   task automatic test_kill_order_alone();
-    uln_tb_vec first_block[$];
-    uln_tb_vec second_block[$];
+    uln_tb_vec first_pair[$];
+    uln_tb_vec second_pair[$];
     uln_tb_job killed;
     uln_tb_job first;
     uln_tb_job combining;
     int pid = 30;
 
-    kill_vectors(first_block, second_block);
-    harq_start(first_block[0]);
-    harq_read_kill(second_block[0], pid, "first transmission killed by an LLR read error", killed);
+    kill_vectors(first_pair, second_pair);
+    harq_start(first_pair[0]);
+    harq_read_kill(second_pair[0], pid, "first transmission killed by an LLR read error", killed);
     kill_wait(killed);
     harq_table('{pid}, "after the read-error kill");
 
-    first = harq_job(first_block[0], 1, pid, "first transmission alone on the process");
+    first = harq_job(first_pair[0], 1, pid, "first transmission alone on the process");
     env.post(first);
     kill_wait(first);
     harq_table('{}, "after the first transmission");
 
-    combining = harq_job(first_block[1], 2, pid, "combining job after the first transmission");
+    combining = harq_job(first_pair[1], 2, pid, "combining job after the first transmission");
     env.post(combining);
     kill_wait(combining);
     harq_table('{}, "after the combining job");
@@ -292,8 +295,8 @@
   // A first transmission copied after the killed job, while the holder still runs, removes the
   // entry with its own record whatever the holder's record did.
   task automatic test_kill_order_later_first();
-    uln_tb_vec first_block[$];
-    uln_tb_vec second_block[$];
+    uln_tb_vec first_pair[$];
+    uln_tb_vec second_pair[$];
     uln_tb_job holder;
     uln_tb_job killed;
     uln_tb_job later;
@@ -301,14 +304,14 @@
     uln_tb_hold hold;
     int pid = 30;
 
-    kill_vectors(first_block, second_block);
-    harq_start(first_block[0]);
-    holder = harq_job(second_block[0], 0, pid, "first transmission holding the process");
-    killed = harq_job(second_block[0], 1, pid, "first transmission killed while it waits");
+    kill_vectors(first_pair, second_pair);
+    harq_start(first_pair[0]);
+    holder = harq_job(second_pair[0], 0, pid, "first transmission holding the process");
+    killed = harq_job(second_pair[0], 1, pid, "first transmission killed while it waits");
     harq_expect_kill(killed, int'(hdr("ULN_ST_ABORTED")));
     killed.no_data = 1;
-    later = harq_job(first_block[0], 2, pid, "first transmission copied after the killed job");
-    combining = harq_job(first_block[1], 3, pid, "combining job after the later first transmission");
+    later = harq_job(first_pair[0], 2, pid, "first transmission copied after the killed job");
+    combining = harq_job(first_pair[1], 3, pid, "combining job after the later first transmission");
 
     kill_hold(holder, hold);
     env.post(killed);
