@@ -284,18 +284,18 @@ and M39 were taken from `proofs.tsv`.
 | Row | Line | Kind | Test | Result | Caught by |
 |---|---|---|---|---|---|
 | M01 | `uln_dma_rd.sv:186` | control | `dma_unit` | killed | `a_outstanding_limit` |
-| M02 | `uln_regs.sv:292` | control | `fe_unit` | killed | IRQ_STATUS check |
-| M03 | `uln_seg_calc.sv:566` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
+| M02 | `uln_regs.sv:295` | control | `fe_unit` | killed | IRQ_STATUS check |
+| M03 | `uln_seg_calc.sv:604` | control | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M04 | `uln_term.sv:42` | control | `core_lanes32` | killed | iteration check |
 | M05 | `uln_cnu_min.sv:158` | control | `datapath_cnu_l32` | killed | worked example minima check |
 | M06 | `uln_rr_accum.sv:91` | control | `rr_unit_l32` | killed | `a_done_top` |
-| M07 | `uln_job_table.sv:384` | datapath | `fe_unit` | killed | kill of a job not named |
-| M08 | `uln_regs.sv:591` | datapath | `fe_unit` | killed | ring register reset values |
+| M07 | `uln_job_table.sv:391` | datapath | `fe_unit` | killed | kill of a job not named |
+| M08 | `uln_regs.sv:604` | datapath | `fe_unit` | killed | ring register reset values |
 | M09 | `uln_cb_pack.sv:125` | control | `seg_chain_unit` | killed | `a_summary_ready` |
 | M10 | `uln_cnu_upd.sv:52` | control | `datapath_cnu_l32` | killed | `a_early_latency` |
 | M12 | `uln_core_issue.sv:241` | control | `core_lanes32` | killed | `a_free_overflow` |
-| M13 | `uln_job_table.sv:255` | control | `fe_unit` | killed | records missing after the drain limit |
-| M14 | `uln_job_table.sv:447` | control | `fe_unit` | killed | PENDING_ABORT reset values |
+| M13 | `uln_job_table.sv:256` | control | `fe_unit` | killed | records missing after the drain limit |
+| M14 | `uln_job_table.sv:465` | control | `fe_unit` | killed | PENDING_ABORT reset values |
 | M15 | `uln_core_crc.sv:195` | control | `core_lanes32` | killed | CB CRC flag check |
 | M16 | `uln_core_drain.sv:124` | control | `core_lanes32` | killed | `a_q_ready` |
 | M17 | `uln_cb_concat.sv:159` | control | `seg_chain_unit` | killed | cycle watchdog |
@@ -306,28 +306,28 @@ and M39 were taken from `proofs.tsv`.
 | M22 | `uln_cb_pack.sv:302` | datapath | `seg_chain_unit` | killed | `a_out_beat_size` |
 | M23 | `uln_llr_scale.sv:247` | datapath | `rr_unit_l32` | survived, waived | proved equivalent by eqy |
 | M24 | `uln_dma_split.sv:94` | datapath | `dma_unit` | killed | `a_ar_page` |
-| M25 | `uln_seg_calc.sv:487` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
+| M25 | `uln_seg_calc.sv:525` | datapath | `seg_calc_unit` | killed | block parameters against py3gpp |
 | M27 | `uln_cb_concat.sv:319` | datapath | `seg_chain_unit` | killed | report word checks |
 | M28 | `uln_qc_shifter.sv:56` | datapath | `datapath_shifter_l32` | killed | `a_tag` |
 | M29 | `uln_term.sv:57` | datapath | `core_lanes32` | killed | iteration check |
 | M30 | `uln_qc_shifter.sv:57` | datapath | `datapath_shifter_l32` | killed | `a_lane_low` |
 | M31 | `uln_rr_ctrl.sv:276` | datapath | `rr_unit_l32` | killed | top column against the model |
-| M32 | `uln_harq_reader.sv:53` | control | `harq_unit_l32` | killed | bank columns against the model |
+| M32 | `uln_harq_reader.sv:54` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M33 | `uln_rm_setup.sv:214` | control | `encpath_unit` | killed | output bytes against the model |
 | M35 | `uln_rm_select.sv:119` | control | `encpath_unit` | killed | cycle watchdog |
 | M36 | `uln_rm_setup.sv:213` | datapath | `encpath_unit` | killed | output bytes against the model |
 | M37 | `uln_tb_segment.sv:626` | datapath | `encpath_unit` | killed | `a_load_lanes_zero` |
 | M38 | `uln_rm_setup.sv:196` | datapath | `encpath_unit` | killed | output bytes against the model |
 | M39 | `uln_tb_segment.sv:395` | datapath | `encpath_unit` | survived, waived | proved equivalent by eqy |
-| M40 | `uln_job_table.sv:360` | control | `fe_unit` | killed | cycle watchdog |
-| M41 | `uln_job_table.sv:168` | datapath | `fe_unit` | killed | records missing after the drain limit |
+| M40 | `uln_job_table.sv:367` | control | `fe_unit` | killed | cycle watchdog |
+| M41 | `uln_job_table.sv:169` | datapath | `fe_unit` | killed | records missing after the drain limit |
 | M42 | `uln_enc_core.sv:152` | control | `enc_core_unit_l32` | killed | `cw_valid` held until release |
 | M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit_l32` | killed | cycle watchdog |
 | M45 | `uln_enc_steps.sv:182` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M46 | `uln_harq_lock.sv:261` | control | `fe_unit` | killed | `a_harq_entry_once` |
 | M47 | `uln_harq_lock.sv:282` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
-| M48 | `uln_harq_pass.sv:220` | control | `harq_unit_l32` | killed | bank columns against the model |
+| M48 | `uln_harq_pass.sv:256` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
 | M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | start against the loaded bank |
 | M51 | `uln_dec_seq.sv:250` | datapath | `seg_chain_unit` | killed | fill command addresses and E |
