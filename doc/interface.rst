@@ -862,12 +862,16 @@ aborted before it was fetched and a job killed while waiting for its process.
 A job aborted before it was fetched holds its process from the copy of its
 descriptor into a slot until its record is issued, as a dispatched job does,
 so a later job on that process is checked against the table only after the
-entry has been made, even while the aborted job's record has to wait.
+entry has been made, even while the aborted job's record has to wait. When
+it is copied while another job holds its process, it completes, and enters
+its process, without waiting for the holder.
 The record of such a job, and of a job completing as HARQ invalid, has
 HARQ_INVALID set. A process already in the table is not entered twice. An
 entry leaves the table when software writes its process number to
 HARQ_INV_CLEAR, or when a first transmission (HARQ_FIRST set) on that process
-completes with status OK or TB CRC failed. A first transmission does not clear
+completes with status OK or TB CRC failed. A first transmission's completion
+does not remove its process while a job of that process copied after it has
+completed aborted or bus error. A first transmission does not clear
 the entry at dispatch, so a half-written buffer never becomes readable. A HARQ
 job completing with descriptor error changes nothing, and its record has
 HARQ_INVALID clear.
