@@ -207,15 +207,18 @@ each proof's run time only. Sizes not listed are the module defaults.
      - holds to 28 cycles, 60 s
      - ``a_record_progress``
    * - A HARQ process is never combined by two jobs at once, no combining
-       job is dispatched on a process in the invalid-process table, and no
-       process is entered in the table twice
+       job is dispatched on a process in the invalid-process table, no
+       process is entered in the table twice, and the commit of a HARQ job
+       that a later killed job of its process has committed ahead of leaves
+       the process in the table unless a register clear names it
      - ``uln_harq_lock``, ``uln_job_table``, proof ``formal_harq_lock``
      - JOB_SLOTS 2, 2 table entries, 2-bit process numbers
      - abc pdr
      - unbounded
      - proved in 33 to 57 s
      - ``a_harq_one_job``, ``a_harq_one_owner`` and ``a_harq_entry_once`` in
-       ``rtl/chk/uln_fe_chk.sv``
+       ``rtl/chk/uln_fe_chk.sv``, ``a_harq_overtaken_keeps_entry`` in
+       ``rtl/chk/uln_harq_hold_chk.sv``
    * - A waiting HARQ job held by the owner bit of a dispatched job of its
        process is also held by its earlier-job set
      - as above, proof ``formal_harq_lock_order``
@@ -235,7 +238,7 @@ each proof's run time only. Sizes not listed are the module defaults.
      - reached at step 10 or 11 for every slot, 16 s
      - cover in ``formal/uln_formal_harq_lock.sv``
    * - With RETRY jobs refused by a build without retry among the HARQ jobs,
-       the three properties of ``formal_harq_lock`` hold, and a refused job
+       the properties of ``formal_harq_lock`` hold, and a refused job
        owns no process, is in no same-process or earlier-job set, is never
        turned away as HARQ invalid and enters nothing in the table
      - as above, proof ``formal_harq_lock_refused``
@@ -331,7 +334,9 @@ rebuilt around ``uln_job_fe``, only two of their proofs were run against a
 fault again. ``formal_fe_cons`` fails when SEQ keeps its value at a copy, and
 ``formal_fe_ring`` fails when CPL_PROD also advances on an error response.
 ``formal_harq_lock_refused`` fails when ``uln_harq_lock`` counts a job with
-RETRY set as a HARQ job in a build without retry. No make target repeats
+RETRY set as a HARQ job in a build without retry. ``formal_harq_lock``
+fails after 15 s when a first transmission's commit removes its process
+behind a later job of the process that was killed first. No make target repeats
 these runs. ``formal_harq_pass`` fails on a plain 8-bit add in place of the
 saturating combine, and on ``sat_add_soft`` clamping negative sums at
 -128 instead of -127. With the formats, its LANES 4 task also fails with
@@ -399,8 +404,8 @@ order of magnitude between identical runs and grows with the machine's
 load, so a two-minute limit would fail it more often than not. Its test
 therefore has the 30-minute limit of the long proofs. The proof keeps its
 size and engine, because pdr does not close reliably on 1-bit process
-numbers, k-induction with smtbmc yices ends undecided, and the properties
-proved one at a time take no less time than the three together.
+numbers, k-induction with smtbmc yices ends undecided, and its first three
+properties proved one at a time took no less time than the three together.
 
 ``formal_harq_lock_order`` and ``formal_harq_lock_hold`` show why the owner
 bits stay in ``uln_harq_lock`` next to the earlier-job sets. The owner bits of dispatched jobs are implied,

@@ -1290,7 +1290,7 @@ a generator.
      - A first transmission on process 40 is killed while a combining job waits for the process, and a HARQ_INV_CLEAR of 40 is placed from 3 cycles before to 4 cycles after the cycle in which the kill's table update would land, first with 40 out of the table and then with 40 already in it. The cycles are taken at the ports of ``uln_harq_lock`` (probe), where the delays of a kill and of a clear alone are measured first. The process must stay in the table, and the combining job must complete HARQ invalid, unless the clear lands after the entry, and then the table must be empty. The front end moves the commit behind a clear that arrives with it, so the two never land in one cycle here.
    * - ``harq_lock_meet``
      - job table and HARQ lock
-     - The same meeting with ``uln_job_table`` and ``uln_harq_lock`` driven on their own, the commit and the clear placed 2 cycles either side of one landing cycle, with the process out of the table and already in it. The process must stay in the table unless the clear lands after the entry, and the waiting combining job must not be dispatched while it is in the table. In a second trial a combining job waits behind a dispatched first transmission, and a job on the process aborted while pending is copied after it. The combining job must be neither dispatched nor rejected after the first transmission's record while the aborted job's record is not issued, and must then complete HARQ invalid with the process in the table.
+     - The same meeting with ``uln_job_table`` and ``uln_harq_lock`` driven on their own, the commit and the clear placed 2 cycles either side of one landing cycle, with the process out of the table and already in it. The process must stay in the table unless the clear lands after the entry, and the waiting combining job must not be dispatched while it is in the table. In a second trial a combining job waits behind a dispatched first transmission, and a job on the process aborted while pending is copied after it. The combining job must be neither dispatched nor rejected after the first transmission's record while the aborted job's record is not issued, and must then complete HARQ invalid with the process in the table. Further trials commit a job copied after a dispatched first transmission ahead of it, killed while waiting or aborted while pending, as a first transmission and as a combining job. The holder's OK record must leave the process in the table, and a combining job posted next, or copied between the two, must be rejected. The same holds for two first transmissions ahead of the killed job, while a third copied after it into a reused slot removes the process, as does a first transmission copied after a killed combining job. The killed job's commit and the holder's are also placed in consecutive cycles, in both orders.
    * - ``fe_irq_ack_meet``
      - job front end
      - A write of 1 to IRQ_STATUS.COMPLETION placed from 2 cycles before to 2 cycles after a record's write response reaches ``uln_irq_coalesce`` (probe), with one completion already pending. With COAL_COUNT 1, a record in or after the acknowledgement's cycle must leave IRQ_PENDING 1, COMPLETION and ``irq`` set, and an earlier one none of them. With the count trigger off and COAL_TIMER 60, COMPLETION must rise as long after that record as after a record that meets nothing.
@@ -1549,6 +1549,11 @@ elaboration when a master uses a higher ID.
    * -
      - ``c_quiesce_busy``, ``c_write_without_byte0``
      - QUIESCE with busy slots, a register write with the byte 0 strobe low
+   * - ``uln_fe_cover_lock``, ``uln_harq_lock``
+     - ``c_harq_first_kept``
+     - a first transmission completing OK or TB CRC failed whose process
+       stays in the table, because a job of the process copied after it has
+       completed aborted or bus error
    * - ``uln_fe_cover_abort``, ``uln_job_table``
      - ``c_abort_killed``, ``c_abort_pending``, ``c_abort_pending_again``,
        ``c_abort_refused_committed``, ``c_abort_refused_unposted``,
