@@ -325,8 +325,8 @@ and M39 were taken from `proofs.tsv`.
 | M43 | `uln_enc_core.sv:233` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
 | M44 | `uln_enc_steps.sv:98` | control | `enc_core_unit_l32` | killed | cycle watchdog |
 | M45 | `uln_enc_steps.sv:182` | datapath | `enc_core_unit_l32` | killed | codeword columns against the model |
-| M46 | `uln_harq_lock.sv:261` | control | `fe_unit` | killed | `a_harq_entry_once` |
-| M47 | `uln_harq_lock.sv:282` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
+| M46 | `uln_harq_lock.sv:287` | control | `fe_unit` | killed | `a_harq_entry_once` |
+| M47 | `uln_harq_lock.sv:308` | datapath | `fe_unit` | killed | job records of combining jobs after a clear |
 | M48 | `uln_harq_pass.sv:256` | control | `harq_unit_l32` | killed | bank columns against the model |
 | M49 | `uln_harq_pass.sv:284` | datapath | `harq_unit_l32` | killed | bank columns against the model |
 | M50 | `uln_dec_seq.sv:372` | control | `seg_chain_unit` | killed | start against the loaded bank |
