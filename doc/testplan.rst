@@ -819,7 +819,7 @@ bare build or the build without retry.
      - HARQ ownership (a first transmission removes an entry)
    * - ``tb_kill_order_later_first``
      - 32
-     - A first transmission holds process 30 with its soft-buffer write responses held. A first transmission waiting behind it is killed after a first transmission of another transport block has been copied behind both. The later first transmission waits for the holder, matches the model with status OK and removes process 30, and a combining job after it matches the model.
+     - A first transmission holds process 30 with its soft-buffer write responses held. A first transmission waiting behind it is killed after a first transmission of another transport block has been copied behind both. The holder's record leaves process 30 in the table, the later first transmission waits for the holder, matches the model with status OK and removes process 30, and a combining job after it matches the model.
      -
      - HARQ ownership (a first transmission copied after a killed job removes the entry)
    * - ``tb_compand_combine``

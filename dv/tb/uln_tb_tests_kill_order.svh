@@ -293,7 +293,7 @@
   endtask
 
   // A first transmission copied after the killed job, while the holder still runs, removes the
-  // entry with its own record whatever the holder's record did.
+  // entry with its own record, and the holder's record before it leaves the entry.
   task automatic test_kill_order_later_first();
     uln_tb_vec first_pair[$];
     uln_tb_vec second_pair[$];
@@ -325,6 +325,8 @@
     harq_table('{pid}, "after the kill, with the holder open");
 
     kill_release(holder, hold);
+    kill_wait(holder);
+    harq_table('{pid}, "after the holder's record");
     kill_wait(later);
     harq_table('{}, "after the later first transmission");
 
