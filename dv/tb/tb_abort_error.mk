@@ -3,6 +3,7 @@
 TB_ABORT_ERROR_SOURCES := llr llr_beats payload harq_read harq_write
 
 TESTS += $(addprefix tb_abort_error_,$(TB_ABORT_ERROR_SOURCES))
+COV_SMALL_TESTS += $(addprefix tb_abort_error_,$(TB_ABORT_ERROR_SOURCES))
 
 .PHONY: $(addprefix run-tb_abort_error_,$(TB_ABORT_ERROR_SOURCES))
 
