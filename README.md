@@ -117,11 +117,11 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 | Layout of one core at 13 lanes, WC and BC | passes. 58,710 standard cells (49,138 from synthesis) and 19 macros, every one of 56,572 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +655.3 ps (WC) and +910.4 ps (BC), worst hold slack +39.3 ps (WC) and +14.8 ps (BC), no negative total at either corner, worst output setup slack +749.1 ps at WC, reset tree of 12 buffers, 1 h 16 min of flow with detailed routing at 18.9 GB | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
-| Line and branch coverage of the RTL, cover points | lines 97.1 % (1,241 of 1,278), branches 97.9 % (1,791 of 1,830), every unit at least 96.0 %, 151 of 151 cover points, 153 top-level tests merged | 90 % per unit and in total, every cover point | `make coverage` |
-| Mutants (deliberate test bugs), 62 rows | 60 killed, all run in that `.ci/run` (the 14 rows M53 to M66 of the companding draw among them), M23 and M39 proved equivalent by eqy (stored proofs) and waived; `kills.tsv` holds the kill records of that run | all killed, at most two waived | `make mutants` |
-| SymbiYosys proofs | 25 tasks of 20 proofs pass, the longest `formal_harq_pass_beats` in 1,573 s | all pass | `make formal` |
-| Unit, model and top-level tests, proofs counted under `make formal` | 186 passed, none failed, none known failing (the 153 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
-| CI on a clean clone with an empty HOME and no standard input | passes on 8 processors in 27 min 40 s, 8,652 s user and 671 s system time, on the tree of this table before its README figures; not run on 2 processors since companding was added | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
+| Line and branch coverage of the RTL, cover points | lines 97.1 % (1,248 of 1,285), branches 97.9 % (1,799 of 1,838), every unit at least 96.0 %, 153 of 153 cover points, 159 top-level tests merged (the five `tb_abort_error_*` sweeps joined after that run) | 90 % per unit and in total, every cover point | `make coverage` |
+| Mutants (deliberate test bugs), 62 rows | 60 killed, all run in that `.ci/run`, M23 and M39 proved equivalent by eqy (stored proofs) and waived; `kills.tsv` holds the kill records of that run | all killed, at most two waived | `make mutants` |
+| SymbiYosys proofs | 26 tasks of 21 proofs pass, the longest `formal_harq_pass_beats` in 2,350 s | all pass | `make formal` |
+| Unit, model and top-level tests, proofs counted under `make formal` | 198 passed, none failed, none known failing (the 159 top-level tests on the instrumented builds of `make coverage`) | all pass | `make test` |
+| CI on a clean clone with an empty HOME and no standard input | passes on 8 processors in 46 min 31 s, 11,833 s user and 862 s system time, with `make synth` running beside it, on commit 0d71619; the later commits add a table check to `tb_kill_order_later_first`, put the `tb_abort_error_*` sweeps into `make coverage`, renew `kills.tsv` and change documents; not run on 2 processors since companding was added | 100 minutes on 2 processors, half an hour aimed at, CI limit 120 minutes | `.ci/run` |
 
 ## Release
 
@@ -141,6 +141,8 @@ hang.
 
 - `.ci/run` has not been run on 2 processors since companding was added. The 66-lane HARQ pass proof alone now takes about half an hour of one processor, so a 2-processor run will be longer than the 39 min 41 s measured for release 1.0.
 - `make synth` of the 384-lane build has not been run on the companding RTL, so the synthesis figures above are those of release 1.0 and the 450 MHz timing of the companded HARQ pass and the format-dependent S computation is not yet measured. That run also left the `rst_n` paths to registers and macros untimed.
+- An abort decides the status against an error response of its job because every job error reaches the job table 2 cycles after its bus handshake. No assertion checks that latency, and the top-level sweeps (`tb_abort_error_*`) cover the LLR read, the payload write and both directions of the HARQ master, not CSI, TB or report bursts.
+- The same-cycle bypass of the HARQ lock (a first transmission's commit in the cycle in which a later killed job of its process is released) cannot occur at the top level, because the completion unit commits at most once every 3 cycles, so only `harq_lock_meet` reaches it.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
 - The power of the core's candidate reads, made in every cycle including stalls, has not been estimated, because the ASAP7 RAM macro libraries charge the same clock energy in every cycle whether the macro is enabled or not.
 - The AXI-Lite ready and valid outputs, the `arvalid`, `rready`, `awvalid`, `wvalid` and `bready` outputs of both masters, and `irq` are gated by `rst_n`, so the 200 ps input delay of `rst_n` holds only if the SoC drives it straight from its reset synchronizer flop, as the interface specification requires, and `irq` can pulse for less than a cycle when `rst_n` falls in the cycle in which the interrupt state rises.
