@@ -1172,10 +1172,9 @@ Full build
 
 ``make synth`` gives the totals in the sign-off table of the README. The
 table below gives each unit of that run after pre-placement buffering,
-linked into the two-core build and timed at the slow corner. The worst
-slack of a unit is taken over the endpoints inside it. Every unit has TNS 0.
-That run left the ``rst_n`` paths to registers and macros untimed, so the
-figures below cover the other paths only.
+linked into the two-core build and timed at the slow corner, ``rst_n``
+paths included. The worst slack of a unit is taken over the endpoints
+inside it. Every unit has TNS 0.
 
 .. list-table::
    :header-rows: 1
@@ -1187,63 +1186,63 @@ figures below cover the other paths only.
      - Worst slack (ps)
      - Worst path
    * - each decoder core
-     - 898,602
+     - 898,596
      - 354
      - 191,811
-     - +1,034.2
-     - HARQ write client free count to the channel bank read address
+     - +1,109.4
+     - scheduler FIFO to the issue's next-edge register
    * - data master
-     - 236,050
+     - 236,404
      - 95
-     - 56,991
-     - +678.8
+     - 57,007
+     - +765.8
      - read split burst count to page
    * - input path
-     - 270,189
+     - 270,499
      - 0
-     - 34,402
-     - +673.4
+     - 34,442
+     - +739.2
      - scaler first product stage
    * - encoder
-     - 186,474
+     - 190,633
      - 12
-     - 27,200
-     - +806.2
+     - 27,661
+     - +765.2
      - pack beat count to job offset
    * - HARQ combiner
-     - 129,511
+     - 385,251
      - 0
-     - 16,155
-     - +984.9
-     - channel bank combine read into the pass
+     - 46,660
+     - +892.4
+     - ``rst_n`` to the pass's lane valid flags
    * - segmentation and concatenation
-     - 92,254
+     - 94,861
      - 0
-     - 12,903
-     - +993.8
+     - 13,283
+     - +875.0
      - writer beat count to request address
    * - HARQ master
-     - 71,880
+     - 71,934
      - 26
-     - 16,997
-     - +885.2
-     - read client free count to page
+     - 17,000
+     - +891.2
+     - read split burst count to page
    * - front end
-     - 56,004
+     - 56,019
      - 0
-     - 7,649
-     - +948.0
-     - ring fetch to the HARQ lock
+     - 7,637
+     - +885.2
+     - ``rst_n`` to a job table slot flag
    * - port buffers and glue
-     - 17,359
+     - 17,413
      - 0
-     - 1,605
-     - +526.7
+     - 1,615
+     - +522.1
      - ``rst_n`` to ``s_axil_bvalid``
 
 Within a core, the drain (278,487 cells), the minimum search (188,896),
 the shifter (154,522) and the channel banks (135,069) hold most of the
-cells, followed by the issue (51,880), the block control (28,144), the
+cells, followed by the issue (51,880), the block control (28,138), the
 layer scheduler (24,102) and the CB CRC (17,050). The same report lists
 them per core.
 

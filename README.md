@@ -113,7 +113,7 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 
 | Sign-off check | Result | Pass criterion | Make target |
 |---|---|---|---|
-| Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner | 2,856,925 cells, 557,526 um2, 841 macros, worst slack +526.7 ps (`rst_n` to `s_axil_bvalid`), data paths +673.4 ps, TNS 0, per unit in `doc/architecture.rst`, 1 h 26 min with its largest process at 10.4 GB | no negative slack | `make synth` |
+| Synthesis of the full default build at 450 MHz, cores and top linked after pre-placement buffering, slow corner | 3,120,206 cells, 588,926 um2, 841 macros, worst slack +522.1 ps (`rst_n` to `s_axil_bvalid`), worst `rst_n` slack to a register +882.0 ps and to a macro pin +1,264.2 ps, TNS 0, per unit in `doc/architecture.rst`; run in three steps on commit 8aa79fa, whose RTL and `syn/` files are those of this tree: core 37 min at 5.6 GB, top without cores 63 min at 5.0 GB, buffering and link 25 min at 11.3 GB, the last two beside a `.ci/run` | no negative slack | `make synth` |
 | Layout of one core at 13 lanes, WC and BC | passes. 58,710 standard cells (49,138 from synthesis) and 19 macros, every one of 56,572 signal nets routed, 0 router DRC violations, no unplaced instance, worst setup slack +655.3 ps (WC) and +910.4 ps (BC), worst hold slack +39.3 ps (WC) and +14.8 ps (BC), no negative total at either corner, worst output setup slack +749.1 ps at WC, reset tree of 12 buffers, 1 h 16 min of flow with detailed routing at 18.9 GB | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` |
 | Gate-level test of the routed core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate` |
 | Gate-level test of the synthesized 13-lane core of that layout, started from X | control outputs known for 40 cycles after one cycle of reset, 9 of 9 blocks as the model | every control output known after reset, every block as the model | `make pnr-gate-synth` |
@@ -127,20 +127,23 @@ clock, I/O budget and macro list of the full build (`syn/config.mk`,
 
 Release 1.0 (VERSION reads 0x00010000) had every feature listed above but
 HARQ soft-buffer companding, which was added after it and changes the HARQ
-combiner, the register file and the segmentation unit. `make synth` measured
-the release 1.0 RTL and has not been run on the companding RTL. `make pnr`
-measured the decoder core of release 1.0. The core's own files have not
-changed since, but the block parameters at its ports now carry the soft-buffer
+combiner, the register file and the segmentation unit. Two mends of the job
+front end followed: a first transmission's completion keeps the
+invalid-process entry of a later job of its process that was killed first,
+and an abort decides the status against an error response of its job that
+arrives in or after the ABORT write's cycle. `make synth` measured this RTL,
+with `rst_n` timed into every register and macro pin. `make pnr` measured
+the decoder core of release 1.0. The core's own files have not changed
+since, but the block parameters at its ports now carry the soft-buffer
 format and S, which the core does not use, and the layout has not been run
 again. The `make pnr-gate` and `make pnr-gate-synth` runs passed on the
-netlists of that layout. The test, proof, coverage and mutant figures come from the
-`.ci/run` in the table. The known issues below list no data corruption or
-hang.
+netlists of that layout. The test, proof, coverage and mutant figures come
+from the `.ci/run` in the table. The known issues below list no data
+corruption or hang.
 
 ## Known issues
 
 - `.ci/run` has not been run on 2 processors since companding was added. The 66-lane HARQ pass proof alone now takes about half an hour of one processor, so a 2-processor run will be longer than the 39 min 41 s measured for release 1.0.
-- `make synth` of the 384-lane build has not been run on the companding RTL, so the synthesis figures above are those of release 1.0 and the 450 MHz timing of the companded HARQ pass and the format-dependent S computation is not yet measured. That run also left the `rst_n` paths to registers and macros untimed.
 - An abort decides the status against an error response of its job because every job error reaches the job table 2 cycles after its bus handshake. No assertion checks that latency, and the top-level sweeps (`tb_abort_error_*`) cover the LLR read, the payload write and both directions of the HARQ master, not CSI, TB or report bursts.
 - The same-cycle bypass of the HARQ lock (a first transmission's commit in the cycle in which a later killed job of its process is released) cannot occur at the top level, because the completion unit commits at most once every 3 cycles, so only `harq_lock_meet` reaches it.
 - The 13-lane core is above the 40,000 cells at which a block is placed whole, because the layer scheduler's code tables do not shrink with the lane count.
